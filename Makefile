@@ -1,0 +1,38 @@
+# Cagayan-FEC build and test entry points
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+BUILD ?= build
+
+INC := -Irtl/include
+TEST_TARGETS :=
+LINT_TARGETS :=
+VLT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: all ci lint test elab clean
+all: ci
+ci: lint test elab
+
+include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
+
+# Shipped builds
+TERM_F := rtl/cgf_term.f
+
+lint: $(LINT_TARGETS) lint-term
+	@echo "lint: passed"
+
+lint-term:
+	$(VERILATOR) --lint-only -Wall $(INC) $(VLT_WAIVERS) -f $(TERM_F) --top-module cgf_term_top
+	$(SLANG) -q $(INC) -f $(TERM_F) --top cgf_term_top
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/term.log -p 'read_slang $(INC) -F $(TERM_F) --top cgf_term_top; script syn/elab_check.ys'
+	@echo "elab: passed"
+
+test: $(TEST_TARGETS)
+	@echo "test: all $(words $(TEST_TARGETS)) test targets passed"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,464 @@
+Interface
+=========
+
+This page gives everything that can be seen at the ports of the two tops and on the streams between units. Names of constants refer to the localparam include files in ``rtl/include`` (``cgf_gf.vh``, ``cgf_code.vh``, ``cgf_frame.vh``, ``cgf_sched.vh``). Bit 511 of a word is transmitted first, and byte 0 of a word is bits 511:504. A GF(2^10) element is a 10-bit vector in the polynomial basis of x^10+x^3+1, bit i being the coefficient of alpha^i. A syndrome word is 30 bits wide and holds {S5, S3, S1}, with S1 in bits 9:0.
+
+The terminal top ``cgf_term_top`` exists. The regenerator top ``cgf_regen_top`` and the APB4 register port are not built yet, and their rows below are marked as such.
+
+Clock and resets
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 320 MHz in the reference flow.
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset, active low, asserted asynchronously and released through ``cgf_rst_sync``.
+
+While ``rst_n`` is low and for the synchronizer depth after its release, ``s_axis_tready``, ``tx_line_valid`` and ``m_axis_tvalid`` are low and ``rx_line_valid`` and ``tx_line_req`` are ignored. The first line word accepted after reset is the one that arrives in the first cycle in which the synchronized reset is high. That word and the following ones start the aligner's hunt.
+
+Line receive
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``rx_line_valid``
+     - in
+     - 1
+     - A line word is present. There is no backpressure.
+   * - ``rx_line_data``
+     - in
+     - 512
+     - Raw, unaligned, scrambled line bits. Bit 511 arrived first.
+
+The gearbox envelope is 255 words in every 374 cycles. The 119 empty cycles of a period are placed once per run (spread, bunched or seeded random) and the placement repeats in every period. A word can move by at most ``CGF_JITTER`` cycles from that placement.
+
+Line transmit
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tx_line_req``
+     - in
+     - 1
+     - The TX gearbox asks for one line word.
+   * - ``tx_line_valid``
+     - out
+     - 1
+     - High exactly ``CGF_D_TX`` cycles after each accepted request, never otherwise.
+   * - ``tx_line_data``
+     - out
+     - 512
+     - Framed, encoded, scrambled line word, with injected errors.
+
+Requests follow the same envelope as the receive side. The first line word after reset is word 0 of a frame with MFAS 0, so it starts block 0. ``CGF_D_TX`` is 8. A request made while ``rst_n`` is low is ignored, and a request in the first cycle after release is served. A reset in mid-traffic drops the words in flight and the next line word is again word 0 of MFAS 0.
+
+Line word k of a frame holds frame lanes 4k to 4k+3, and frame lane 255r+j is lane j of frame row r. Lanes 0 to 238 of a row carry info words in slot order, four lanes each, and lanes 239 to 254 carry the parity stream. Frame row k of a block (k = 0 to 31, counted from the frame with MFAS[2:0] = 0) takes, in FEC lane 239+j, stream bits 2048m+128j to 2048m+128j+127 of block b, where m = k-18 and b is the current block for k of 18 or more, and m = k+14 and b is the previous block otherwise. Frame rows 0 to 17 of the first block after reset carry zeros there.
+
+The scrambler runs over every bit of the frame except the 48 FAS bits. Its state s[15:0] is 16'hFFFF at the first bit of the MFAS byte. For each bit in transmission order the line bit is the data bit XOR s[15], and then s becomes {s[14:0], s[15]^s[14]^s[12]^s[3]}. The parity stream is computed on the unscrambled bits.
+
+The parity stream of a block is the 30 row parity bits of rows 0 to 985, then the 30 column parity bits of columns 0 to 1022 (row 986 first), then 5,266 zeros. Row and column parity are both sent highest degree first. Information bit q of the block, bit 511-(q mod 512) of its info word q/512, sits at row (q+154)/993 and column (q+154) mod 993.
+
+Client transmit (AXI4-Stream, terminal build)
+---------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Client info word valid.
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Asserted in the cycle of the ``tx_line_req`` whose line word holds the first lane of the next info word.
+   * - ``s_axis_tdata``
+     - in
+     - 512
+     - One info word, four information lanes.
+   * - ``s_axis_tuser[0]``
+     - in
+     - 1
+     - Frame start. Marks info word 0 of a frame (the word whose first lane is overhead lane 0 of frame row 0).
+
+A frame holds 239 info words, so ``s_axis_tready`` is high in the request cycle of each of the 239 info slots of a frame, except while a frame-start word waits for slot 0. A transfer takes place when both are high. Bytes 0 to 6 of info word 0 of each frame are replaced by FAS and MFAS, so the client's values there are not sent.
+
+If ``s_axis_tvalid`` is low in a slot's request cycle, the slot is sent as zeros, frame timing holds and the sticky ``sts_tx_underrun`` is set. A word marked as frame start is always placed in info slot 0. A marked word offered at another slot waits there with ``s_axis_tready`` low, and its slots up to the end of the frame are sent as zeros with ``sts_tx_underrun`` set. An unmarked word offered at slot 0 is taken and discarded, and so is every following unmarked word, one per slot, with the slots sent as zeros, until a marked word arrives. Each discarded word counts in ``sts_tx_discard``. In either case the client is realigned within one frame.
+
+Put another way, ``sts_tx_underrun`` is set by every slot without a transfer, and a discarded word sets only ``sts_tx_discard``. The discard state is entered when slot 0 takes an unmarked word and left when slot 0 takes a marked one. Reset clears it. ``s_axis_tready`` is a combinational function of ``tx_line_req``, ``s_axis_tvalid`` and ``s_axis_tuser[0]`` in the same cycle, which AXI4-Stream allows. The word taken in a request cycle has its first lane in the line word that leaves ``CGF_D_TX`` cycles later, so the payload to line word latency is 8 cycles for every word.
+
+Client receive (AXI4-Stream without TREADY, terminal build)
+-----------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - One corrected info word, exactly ``CGF_D_RX`` cycles after the ``rx_line_valid`` cycle of the line word that held its first lane.
+   * - ``m_axis_tdata``
+     - out
+     - 512
+     - The info word with the block's flips applied.
+   * - ``m_axis_tuser[0]``
+     - out
+     - 1
+     - Frame start: info word 0 of a frame.
+   * - ``m_axis_tuser[1]``
+     - out
+     - 1
+     - Not corrected: the word's block was not decoded (out of frame, slip, incomplete or cut) or stayed uncorrectable after seven iterations.
+   * - ``m_axis_tuser[2]``
+     - out
+     - 1
+     - Out of frame: the aligner was not in frame when the word's first lane arrived.
+
+Every line word that arrives carries zero or one info word start. The output carries exactly one word for each start, so the output word count equals the input word count for every block and in every state.
+
+Configuration and status ports
+------------------------------
+
+Until the register file exists, the controls of the error injector and the aligner are top-level ports. They are sampled every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cfg_inj_rand_en``
+     - in
+     - 1
+     - Enables random injection.
+   * - ``cfg_inj_rand_thr``
+     - in
+     - 16
+     - A line word gets one flipped bit when the first draw of the injector's LFSR is below this value. The second draw gives the bit position.
+   * - ``cfg_inj_mask_en``
+     - in
+     - 1
+     - Enables directed injection.
+   * - ``cfg_inj_mask_mfas``
+     - in
+     - 8
+     - The frame (by its MFAS) that gets the mask.
+   * - ``cfg_inj_mask_word``
+     - in
+     - 8
+     - The word of that frame (0 to 254) that gets the mask.
+   * - ``cfg_inj_mask``
+     - in
+     - 512
+     - XORed into that line word after scrambling.
+   * - ``sts_inj_count``
+     - out
+     - 32
+     - Bits flipped by the injector since reset, wrapping.
+   * - ``sts_tx_underrun``
+     - out
+     - 1
+     - Sticky, cleared by reset.
+   * - ``sts_tx_discard``
+     - out
+     - 16
+     - Client words discarded for realignment, saturating.
+   * - ``sts_oof``
+     - out
+     - 1
+     - Aligner out of frame.
+   * - ``sts_lof``
+     - out
+     - 1
+     - Loss of frame.
+   * - ``sts_oom``
+     - out
+     - 1
+     - Out of multiframe.
+
+The injector's LFSR is reset to 16'hACE1 and steps 32 times for every line word, each step being s = {s[14:0], s[15]^s[13]^s[12]^s[10]}. The state after the first 16 steps is compared with ``cfg_inj_rand_thr`` and bits 8:0 of the state after all 32 give the position, as the index into ``tx_line_data``. With a random hit and the mask on the same word, the two patterns are XORed, and ``sts_inj_count`` adds the bits that actually changed. The injector controls are used in the fourth cycle after the word's ``tx_line_req``, and ``sts_inj_count`` includes a word from the cycle in which the word leaves. For example, a threshold of 16'h0900 hits about one word in 28.
+
+Internal streams
+----------------
+
+All internal streams are 512-bit words with a valid and no backpressure.
+
+Aligner to buffer and syndrome generator (``cgf_rxa``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``rxa_first``
+     - 1
+     - Pulses exactly ``CGF_RXA_LAT`` cycles after the ``rx_line_valid`` cycle of a line word that holds the first lane of an info word.
+   * - ``rxa_info_valid``
+     - 1
+     - An info word is complete. Info words complete in the order of their ``rxa_first`` pulses, and each pulse is followed by exactly one completion, also across a frame slip (a partial word is then completed as it is and flagged out of frame).
+   * - ``rxa_info_data``
+     - 512
+     - Descrambled info word.
+   * - ``rxa_info_index``
+     - 11
+     - Info word index in its block, 0 to 1911.
+   * - ``rxa_info_slot``
+     - 2
+     - Block slot, 0 to 2, from a counter that advances at every block start (info word 0 of a frame with MFAS[2:0] = 0).
+   * - ``rxa_info_blk``
+     - 5
+     - MFAS[7:3] of the block.
+   * - ``rxa_info_sof``
+     - 1
+     - Info word 0 of a frame.
+   * - ``rxa_info_sync``
+     - 1
+     - The aligner was in frame and multiframe for every lane of the word.
+   * - ``rxa_par_valid``
+     - 1
+     - A parity word (four FEC lanes) is complete.
+   * - ``rxa_par_data``
+     - 512
+     - Descrambled parity stream bits, stream bit 512k first.
+   * - ``rxa_par_index``
+     - 7
+     - Parity stream word k, 0 to 127, of the owning block.
+   * - ``rxa_par_slot``
+     - 2
+     - Slot of the owning block: the current block for frame rows 18 to 31, the previous one for frame rows 0 to 17.
+   * - ``rxa_par_sync``
+     - 1
+     - As ``rxa_info_sync``.
+   * - ``rxa_par_last``
+     - 1
+     - This parity word is word 117, so its line word is the owning block's last input word.
+
+Syndrome generator to scheduler (``cgf_syn``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Column syndromes from the syndrome generator are partial. They cover rows 0 to 985 with row r at degree 985-r, and the scheduler completes them with the column parity updates. Row syndromes are final, row r taking column c at degree 1022-c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``syn_hand_a``
+     - 1
+     - One-cycle strobe after info word 1911. The scheduler loads columns 0 to 992 of ``syn_col`` and rows 0 to 886 of ``syn_row`` in that cycle.
+   * - ``syn_hand_b``
+     - 1
+     - One-cycle strobe after parity word 57 (the last row parity bit). The scheduler loads columns 993 to 1022 of ``syn_col`` and rows 887 to 985 of ``syn_row``.
+   * - ``syn_hand_c``
+     - 1
+     - One-cycle strobe after parity word 117 (the last input word). The scheduler loads ``syn_prow`` into rows 986 to 1015. Every column parity update of the block has been issued before it.
+   * - ``syn_hand_slot``
+     - 2
+     - Slot of the handed block, valid with each strobe.
+   * - ``syn_hand_ok``
+     - 1
+     - Valid with each strobe. Every info and parity word of the block so far arrived in sync, in order and with no word missing.
+   * - ``syn_col``
+     - 1023 x 30
+     - Partial column syndromes, column c in bits 30c+29:30c.
+   * - ``syn_row``
+     - 986 x 30
+     - Row syndromes of the information rows, row r in bits 30r+29:30r.
+   * - ``syn_prow``
+     - 30 x 30
+     - Row syndromes of the column parity rows 986 to 1015, row 986+p in bits 30p+29:30p.
+   * - ``syn_cpar_valid``
+     - 1
+     - A column parity update for group g.
+   * - ``syn_cpar_group``
+     - 6
+     - Group g, 0 to 60, columns 17g to 17g+16 (columns past 1022 are zero).
+   * - ``syn_cpar_upd``
+     - 17 x 30
+     - Update u of column 17g+k in bits 30k+29:30k. The scheduler sets SC[c] to SC[c] times {alpha^150, alpha^90, alpha^30} plus u, where u is the syndrome of the column's 30 parity bits, parity row 986+p at degree 29-p.
+
+Groups are issued in increasing order, at most one per cycle, each exactly once per block, and only between ``syn_hand_b`` and ``syn_hand_c`` of the same block.
+
+Scheduler and solvers (``cgf_itr``, ``cgf_bch``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All 16 solver lanes move together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``bch_in_valid``
+     - 1
+     - A group of 16 components.
+   * - ``bch_in_syn``
+     - 16 x 30
+     - Syndrome word of lane k in bits 30k+29:30k.
+   * - ``bch_in_len``
+     - 16 x 10
+     - Highest valid degree of lane k's component. A root at a higher degree is rejected.
+   * - ``bch_out_valid``
+     - 1
+     - ``bch_in_valid`` delayed by exactly ``CGF_BCH_LAT`` cycles.
+   * - ``bch_out_fail``
+     - 16
+     - Lane k failed. It then reports no errors.
+   * - ``bch_out_nerr``
+     - 16 x 2
+     - Errors found, 0 to 3.
+   * - ``bch_out_deg``
+     - 16 x 3 x 10
+     - Degrees of the errors, lane k error e in bits 30k+10e+9:30k+10e, in increasing degree. Unused entries are zero.
+
+A solver succeeds when the syndrome is zero, or when the syndrome is that of exactly one error pattern of weight v, 1 to 3, and every one of its v positions is at a degree no higher than ``bch_in_len``. Otherwise it fails. A row at index r has highest degree 868 for r = 0 and 1022 otherwise. A column c has highest degree 1014 for c < 154 and 1015 otherwise.
+
+While ``bch_out_valid`` is low, ``bch_out_fail``, ``bch_out_nerr`` and ``bch_out_deg`` are zero. When ``rst_n`` is asserted, every group in flight is dropped and produces no output. A group offered in the first cycle after reset is released is taken and leaves ``CGF_BCH_LAT`` cycles later.
+
+The reduced build (``CGF_SMALL``) has ``CGF_NSOLV`` = 4 lanes over GF(2^5). Every field element, length and degree is then 5 bits wide and a syndrome word is 15 bits.
+
+Scheduler to buffer (``cgf_itr`` to ``cgf_buf``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``itr_flip_valid``
+     - 1
+     - The flip matrix of one group.
+   * - ``itr_flip_col``
+     - 1
+     - 0 for a row pass, 1 for a column pass.
+   * - ``itr_flip_first``
+     - 1
+     - Row pass 1. Every tile is written without a read.
+   * - ``itr_flip_group``
+     - 6
+     - Group g, 0 to 63.
+   * - ``itr_flip_slot``
+     - 2
+     - Block slot.
+   * - ``itr_flip_map``
+     - 16 x 1024
+     - Bit 1024k+x. Row pass: row 16g+k, column x. Column pass: column 16g+k, row x. Positions outside the array are zero.
+   * - ``itr_blk_start``
+     - 1
+     - The scheduler starts the block in ``itr_blk_slot``.
+   * - ``itr_blk_done``
+     - 1
+     - The block in ``itr_blk_slot`` is finished.
+   * - ``itr_blk_slot``
+     - 2
+     - Slot of the start or finish.
+   * - ``itr_blk_decoded``
+     - 1
+     - With ``itr_blk_done``: the bitmap of the block is valid and must be applied.
+   * - ``itr_blk_uncorr``
+     - 1
+     - With ``itr_blk_done``: a syndrome is nonzero after column pass 7, or the decode was cut.
+   * - ``buf_rd_start``
+     - 1
+     - From the buffer: the readout of the block in ``buf_rd_slot`` starts now. A decode still running on that slot is cut.
+   * - ``buf_rd_slot``
+     - 2
+     - Slot of the readout.
+
+Groups of a half-pass arrive in increasing order. A group's matrix is XORed into the block's bitmap. Row pass 1 sends every group 0 to 63 once, groups 0 to 60 before ``syn_hand_c`` and groups 61 to 63 after it.
+
+Framer to encoder (``cgf_txf``, ``cgf_enc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The framer passes every info slot to the encoder, the client word or zeros, with FAS and MFAS already in place. The encoder keeps the parity ring, two blocks of 128 words, and the framer reads it through a read port with a fixed read latency of one cycle. Another parity source (the RS encoder) can sit behind the same port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``txf_info_valid``
+     - 1
+     - An info word, in the cycle after the request whose line word holds its first lane.
+   * - ``txf_info_data``
+     - 512
+     - The info word as it is sent, before scrambling.
+   * - ``txf_info_index``
+     - 11
+     - Info word index in its block, 0 to 1911.
+   * - ``txf_info_start``
+     - 1
+     - Index 0, the first word of a block.
+   * - ``txf_info_slot``
+     - 1
+     - Ring half of the block, MFAS[3].
+   * - ``txf_par_rd``
+     - 1
+     - Read of one parity word, in the cycle after the request whose line word holds its first FEC lane.
+   * - ``txf_par_slot``
+     - 1
+     - Ring half of the owning block.
+   * - ``txf_par_index``
+     - 7
+     - Parity stream word k, 0 to 127, stream bit 512k first.
+   * - ``enc_par_data``
+     - 512
+     - The word read, in the cycle after ``txf_par_rd``.
+
+Every index of a block arrives once and in order, at most one word per cycle. Each ring word is written once and then read exactly once before it is written again. The framer does not read the ring for frame rows 0 to 17 of the first block after reset. Row parity word k is written 8 cycles after the info word that completes its last row, and words 57 to 127 from 8 to about 80 cycles after info word 1911. The framer reads them no earlier than 62 and 65 line words after those info words.
+
+Meeting on one resource
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Write and read of the data delay buffer in one cycle
+     - They are always in different banks, because the read trails the write by 1,912 to 3,824 words.
+   * - A decode and the readout of one slot
+     - The readout start cuts the decode. The flips made so far are applied and the block is flagged.
+   * - Row pass 1 of a new block and a bitmap left by an earlier block in the same slot
+     - Row pass 1 overwrites every tile, so nothing of the earlier block remains.
+   * - A flip and its undo at one position in one group
+     - They cancel, because the matrix is XORed.
+   * - Row parity write and column parity write to the parity ring in one cycle
+     - The row parity word is written and the column parity word waits one cycle.
+   * - Write and read of one parity ring word in one cycle
+     - Does not occur, because a word is read at least 50 cycles after it is written and its next write is a block later.

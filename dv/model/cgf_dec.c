@@ -1,0 +1,245 @@
+/* Iterative product decoder with dynamic reverting, whole half-passes at a time */
+#include <stdlib.h>
+#include <string.h>
+
+#include "cgf_model.h"
+
+#define SNAP_WORDS (CGF_ROWS + CGF_COLS)
+#define MAX_BOUNDARIES (2 * CGF_MAX_ITER + 1)
+
+struct cgf_dec {
+  uint32_t sr[CGF_ROWS];
+  uint32_t sc[CGF_COLS];
+  uint8_t flip[CGF_ARRAY_BITS];
+  long flips;
+
+  /* received data, either a whole array or an error pattern on the zero codeword */
+  uint8_t rx[CGF_ARRAY_BITS];
+  int have_rx;
+  const cgf_pattern *pat;
+
+  /* reverting state */
+  uint8_t mark[CGF_ROWS];
+  uint8_t clean[CGF_ROWS];
+  int16_t rec_prev[CGF_COLS][3];
+  int16_t rec_cur[CGF_COLS][3];
+  uint8_t nrec_prev[CGF_COLS];
+  uint8_t nrec_cur[CGF_COLS];
+
+  uint32_t snap[MAX_BOUNDARIES][SNAP_WORDS];
+  int boundaries;
+  long reverts;
+  long withheld;
+};
+
+cgf_dec *cgf_dec_new(void) {
+  cgf_dec *dec = (cgf_dec *)calloc(1, sizeof(*dec));
+  cgf_init();
+  if (!dec) abort();
+  return dec;
+}
+
+void cgf_dec_free(cgf_dec *dec) { free(dec); }
+
+static void reset_state(cgf_dec *dec) {
+  memset(dec->flip, 0, sizeof(dec->flip));
+  dec->flips = 0;
+  dec->boundaries = 0;
+  dec->pat = NULL;
+  dec->have_rx = 0;
+}
+
+void cgf_dec_load_array(cgf_dec *dec, const uint8_t *rx_array) {
+  int r;
+  int c;
+
+  reset_state(dec);
+  memcpy(dec->rx, rx_array, CGF_ARRAY_BITS);
+  dec->have_rx = 1;
+  memset(dec->sc, 0, sizeof(dec->sc));
+  for (r = 0; r < CGF_ROWS; r++) {
+    const uint8_t *line = rx_array + (long)r * CGF_COLS;
+    uint32_t row_syn = 0;
+    uint32_t cross = cgf_syn_of_degree(CGF_COL_DEG_MAX - r);
+    for (c = 0; c < CGF_COLS; c++)
+      if (line[c] & 1) {
+        row_syn ^= cgf_syn_of_degree(CGF_ROW_DEG_MAX - c);
+        dec->sc[c] ^= cross;
+      }
+    dec->sr[r] = row_syn;
+  }
+}
+
+void cgf_dec_load_pattern(cgf_dec *dec, const cgf_pattern *pat) {
+  int i;
+
+  reset_state(dec);
+  dec->pat = pat;
+  memset(dec->sr, 0, sizeof(dec->sr));
+  memset(dec->sc, 0, sizeof(dec->sc));
+  for (i = 0; i < pat->count; i++) {
+    dec->sr[pat->row[i]] ^= cgf_syn_of_degree(CGF_ROW_DEG_MAX - pat->col[i]);
+    dec->sc[pat->col[i]] ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - pat->row[i]);
+  }
+}
+
+void cgf_dec_load_syndromes(cgf_dec *dec, const uint32_t *sr, const uint32_t *sc) {
+  reset_state(dec);
+  memcpy(dec->sr, sr, sizeof(dec->sr));
+  memcpy(dec->sc, sc, sizeof(dec->sc));
+}
+
+static void toggle(cgf_dec *dec, int row, int col) {
+  uint8_t *bit = &dec->flip[(long)row * CGF_COLS + col];
+  *bit ^= 1;
+  dec->flips += *bit ? 1 : -1;
+}
+
+static void take_snapshot(cgf_dec *dec) {
+  uint32_t *snap = dec->snap[dec->boundaries++];
+  memcpy(snap, dec->sr, sizeof(dec->sr));
+  memcpy(snap + CGF_ROWS, dec->sc, sizeof(dec->sc));
+}
+
+static void row_pass(cgf_dec *dec, int pass, int reverting) {
+  int r;
+  int e;
+
+  if (reverting) memset(dec->mark, 0, sizeof(dec->mark));
+  for (r = 0; r < CGF_ROWS; r++) {
+    int nerr;
+    int degree[3];
+
+    if (!dec->sr[r]) continue;
+    if (cgf_bch_decode(dec->sr[r], cgf_row_len(r), &nerr, degree)) {
+      /* a failing row that was clean in the last column pass holds bad tentative flips */
+      if (reverting && pass > 1 && dec->clean[r]) dec->mark[r] = 1;
+      continue;
+    }
+    for (e = 0; e < nerr; e++) {
+      int c = CGF_ROW_DEG_MAX - degree[e];
+      toggle(dec, r, c);
+      dec->sc[c] ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - r);
+    }
+    dec->sr[r] = 0;
+  }
+}
+
+static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
+  int r;
+  int c;
+  int e;
+
+  if (reverting)
+    for (r = 0; r < CGF_ROWS; r++) dec->clean[r] = !dec->sr[r] || dec->mark[r];
+
+  for (c = 0; c < CGF_COLS; c++) {
+    uint32_t row_cross = cgf_syn_of_degree(CGF_ROW_DEG_MAX - c);
+    int nerr;
+    int degree[3];
+    int rows[3];
+
+    /* undo tentative flips of the previous column pass on marked rows */
+    dec->nrec_cur[c] = 0;
+    if (reverting && pass > 1) {
+      for (e = 0; e < dec->nrec_prev[c]; e++) {
+        r = dec->rec_prev[c][e];
+        if (!dec->mark[r]) continue;
+        dec->reverts++;
+        toggle(dec, r, c);
+        dec->sc[c] ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - r);
+        dec->sr[r] ^= row_cross;
+      }
+    }
+
+    if (!dec->sc[c]) continue;
+    if (cgf_bch_decode(dec->sc[c], cgf_col_len(c), &nerr, degree)) continue;
+    for (e = 0; e < nerr; e++) rows[e] = CGF_COL_DEG_MAX - degree[e];
+
+    /* last column pass: no later row pass can confirm a flip on a clean row */
+    if (reverting && pass == iterations) {
+      int touches_clean = 0;
+      for (e = 0; e < nerr; e++) touches_clean |= dec->clean[rows[e]];
+      if (touches_clean) {
+        dec->withheld++;
+        continue;
+      }
+    }
+
+    for (e = 0; e < nerr; e++) {
+      toggle(dec, rows[e], c);
+      dec->sr[rows[e]] ^= row_cross;
+      if (reverting && dec->clean[rows[e]]) dec->rec_cur[c][dec->nrec_cur[c]++] = (int16_t)rows[e];
+    }
+    dec->sc[c] = 0;
+  }
+
+  if (reverting) {
+    memcpy(dec->rec_prev, dec->rec_cur, sizeof(dec->rec_prev));
+    memcpy(dec->nrec_prev, dec->nrec_cur, sizeof(dec->nrec_prev));
+  }
+}
+
+void cgf_dec_run(cgf_dec *dec, int reverting, int iterations, cgf_dec_result *res) {
+  int pass;
+  int r;
+  int c;
+  long i;
+
+  if (iterations < 1) iterations = 1;
+  if (iterations > CGF_MAX_ITER) iterations = CGF_MAX_ITER;
+  memset(dec->mark, 0, sizeof(dec->mark));
+  memset(dec->clean, 0, sizeof(dec->clean));
+  memset(dec->nrec_prev, 0, sizeof(dec->nrec_prev));
+  dec->reverts = 0;
+  dec->withheld = 0;
+
+  dec->boundaries = 0;
+  take_snapshot(dec);
+  for (pass = 1; pass <= iterations; pass++) {
+    row_pass(dec, pass, reverting);
+    take_snapshot(dec);
+    col_pass(dec, pass, iterations, reverting);
+    take_snapshot(dec);
+  }
+
+  res->uncorr = 0;
+  for (r = 0; r < CGF_ROWS; r++) res->uncorr |= dec->sr[r] != 0;
+  for (c = 0; c < CGF_COLS; c++) res->uncorr |= dec->sc[c] != 0;
+  res->flips = dec->flips;
+  res->reverts = dec->reverts;
+  res->withheld = dec->withheld;
+  res->ones = 0;
+  res->zeros = 0;
+  res->residual = -1;
+
+  if (dec->have_rx) {
+    for (i = 0; i < CGF_ARRAY_BITS; i++)
+      if (dec->flip[i]) {
+        if (dec->rx[i]) res->ones++;
+        else res->zeros++;
+      }
+  } else if (dec->pat) {
+    /* zero codeword: a flipped error position is a corrected one */
+    for (i = 0; i < dec->pat->count; i++)
+      res->ones += dec->flip[(long)dec->pat->row[i] * CGF_COLS + dec->pat->col[i]];
+    res->zeros = dec->flips - res->ones;
+    res->residual = (dec->pat->count - res->ones) + res->zeros;
+  }
+}
+
+int cgf_dec_flip(const cgf_dec *dec, int row, int col) { return dec->flip[(long)row * CGF_COLS + col]; }
+
+const uint8_t *cgf_dec_bitmap(const cgf_dec *dec) { return dec->flip; }
+
+int cgf_dec_boundaries(const cgf_dec *dec) { return dec->boundaries; }
+
+uint32_t cgf_dec_snap_row(const cgf_dec *dec, int boundary, int row) {
+  if (boundary < 0 || boundary >= dec->boundaries || row < 0 || row >= CGF_ROWS) return 0;
+  return dec->snap[boundary][row];
+}
+
+uint32_t cgf_dec_snap_col(const cgf_dec *dec, int boundary, int col) {
+  if (boundary < 0 || boundary >= dec->boundaries || col < 0 || col >= CGF_COLS) return 0;
+  return dec->snap[boundary][CGF_ROWS + col];
+}

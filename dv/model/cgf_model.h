@@ -1,0 +1,172 @@
+/* Cagayan-FEC C reference model */
+#ifndef CGF_MODEL_H
+#define CGF_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Field and product code */
+#define CGF_M 10
+#define CGF_Q 1023
+#define CGF_ROWS 1016
+#define CGF_COLS 1023
+#define CGF_PAR 30
+#define CGF_VZ 154
+#define CGF_INFO_ROWS 986
+#define CGF_INFO_COLS 993
+#define CGF_INFO_BITS 978944
+#define CGF_ROW_PAR_BITS 29580
+#define CGF_CODE_PAR_BITS 60270
+#define CGF_CODE_BITS (CGF_INFO_BITS + CGF_CODE_PAR_BITS)
+#define CGF_ARRAY_BITS (CGF_ROWS * CGF_COLS)
+#define CGF_ROW_DEG_MAX 1022
+#define CGF_COL_DEG_MAX 1015
+#define CGF_MAX_ITER 10
+
+/* Frame and block */
+#define CGF_WORD_BYTES 64
+#define CGF_LANE_BYTES 16
+#define CGF_LANE_BITS 128
+#define CGF_ROW_LANES 255
+#define CGF_INFO_LANES 239
+#define CGF_FEC_LANES 16
+#define CGF_FROW_BYTES 4080
+#define CGF_FROW_BITS 32640
+#define CGF_FRAME_ROWS 4
+#define CGF_FRAME_WORDS 255
+#define CGF_FRAME_BITS 130560
+#define CGF_FRAME_INFO_WORDS 239
+#define CGF_BLK_FRAMES 8
+#define CGF_BLK_FROWS 32
+#define CGF_BLK_INFO_WORDS 1912
+#define CGF_PAR_LAG 18
+#define CGF_STREAM_BITS 65536
+#define CGF_STREAM_FROW_BITS 2048
+#define CGF_FAS_BYTES 6
+#define CGF_MFAS_BYTE 6
+
+/* RS(255,239) */
+#define CGF_RS_N 255
+#define CGF_RS_K 239
+#define CGF_RS_T 8
+#define CGF_RS_WAYS 16
+
+/* Syndrome word {S5, S3, S1}, S1 in bits 9:0 */
+#define CGF_SYN_S1(s) ((unsigned)(s) & 0x3ffu)
+#define CGF_SYN_S3(s) (((unsigned)(s) >> 10) & 0x3ffu)
+#define CGF_SYN_S5(s) (((unsigned)(s) >> 20) & 0x3ffu)
+
+void cgf_init(void);
+
+/* GF(2^10), x^10+x^3+1 */
+unsigned cgf_gf_mul(unsigned a, unsigned b);
+unsigned cgf_gf_div(unsigned a, unsigned b);
+unsigned cgf_gf_exp(int e);
+int cgf_gf_log(unsigned a);
+uint32_t cgf_syn_of_degree(int degree);
+
+/* BCH(1023,993) component codec */
+const uint8_t *cgf_bch_generator(void);
+uint32_t cgf_bch_parity(const uint8_t *bits, int count);
+uint32_t cgf_bch_syndrome(const uint8_t *bits, int count);
+int cgf_bch_decode(uint32_t syn, int len, int *nerr, int degree[3]);
+int cgf_row_len(int row);
+int cgf_col_len(int col);
+
+/* Array positions */
+void cgf_info_pos(long q, int *row, int *col);
+int cgf_stream_pos(int t, int *row, int *col);
+int cgf_code_pos(long n, int *row, int *col);
+long cgf_pos_code(int row, int col);
+long cgf_code_line_bit(long n);
+
+/* Product encoder on a ROWS x COLS byte array, one bit per byte */
+void cgf_enc_array(uint8_t *array);
+void cgf_array_set_info(uint8_t *array, const uint8_t *info_bits);
+void cgf_array_get_info(const uint8_t *array, uint8_t *info_bits);
+void cgf_array_to_stream(const uint8_t *array, uint8_t *stream);
+void cgf_array_from_stream(uint8_t *array, const uint8_t *stream);
+
+/* Seeded channel */
+typedef struct {
+  int count;
+  int capacity;
+  int *row;
+  int *col;
+} cgf_pattern;
+
+void cgf_pattern_init(cgf_pattern *pat);
+void cgf_pattern_free(cgf_pattern *pat);
+void cgf_pattern_block(cgf_pattern *pat, uint64_t seed, long block, double ber);
+
+typedef struct cgf_chan cgf_chan;
+cgf_chan *cgf_chan_new(uint64_t seed, double ber);
+void cgf_chan_free(cgf_chan *chan);
+void cgf_chan_set_ber(cgf_chan *chan, double ber);
+void cgf_chan_set_pattern(cgf_chan *chan, int on, uint64_t seed, double ber);
+void cgf_chan_burst(cgf_chan *chan, long long start_bit, int length, int full);
+void cgf_chan_offset(cgf_chan *chan, int bits);
+int cgf_chan_apply(cgf_chan *chan, uint8_t *word_bytes);
+long long cgf_chan_flips(const cgf_chan *chan);
+
+/* Decoder in the syndrome domain */
+typedef struct cgf_dec cgf_dec;
+
+typedef struct {
+  int uncorr;
+  long flips;
+  long ones;
+  long zeros;
+  long residual;
+  long reverts;
+  long withheld;
+} cgf_dec_result;
+
+cgf_dec *cgf_dec_new(void);
+void cgf_dec_free(cgf_dec *dec);
+void cgf_dec_load_array(cgf_dec *dec, const uint8_t *rx_array);
+void cgf_dec_load_pattern(cgf_dec *dec, const cgf_pattern *pat);
+void cgf_dec_load_syndromes(cgf_dec *dec, const uint32_t *sr, const uint32_t *sc);
+void cgf_dec_run(cgf_dec *dec, int reverting, int iterations, cgf_dec_result *res);
+int cgf_dec_flip(const cgf_dec *dec, int row, int col);
+const uint8_t *cgf_dec_bitmap(const cgf_dec *dec);
+int cgf_dec_boundaries(const cgf_dec *dec);
+uint32_t cgf_dec_snap_row(const cgf_dec *dec, int boundary, int row);
+uint32_t cgf_dec_snap_col(const cgf_dec *dec, int boundary, int col);
+
+/* Transmit side: client info words in, line words out */
+typedef struct cgf_tx cgf_tx;
+cgf_tx *cgf_tx_new(void);
+void cgf_tx_free(cgf_tx *tx);
+int cgf_tx_push(cgf_tx *tx, const uint8_t *info_word, int sof);
+int cgf_tx_pop(cgf_tx *tx, uint8_t *line_word);
+int cgf_tx_slot(const cgf_tx *tx);
+long cgf_tx_frames(const cgf_tx *tx);
+
+/* Receive expectation: aligned line words in, corrected info words out */
+typedef struct cgf_rx cgf_rx;
+cgf_rx *cgf_rx_new(int reverting, int iterations);
+void cgf_rx_free(cgf_rx *rx);
+void cgf_rx_push(cgf_rx *rx, const uint8_t *line_word);
+int cgf_rx_pop(cgf_rx *rx, uint8_t *info_word, int *sof, int *uncorr);
+long cgf_rx_blocks(const cgf_rx *rx);
+int cgf_rx_block_result(const cgf_rx *rx, long block, cgf_dec_result *res);
+const cgf_dec *cgf_rx_block_dec(const cgf_rx *rx, long block);
+
+/* Scrambler */
+void cgf_scramble_frame(uint8_t *frame_bytes);
+
+/* G.709 RS(255,239), GF(256) x^8+x^4+x^3+x^2+1 */
+void cgf_rs_encode(const uint8_t *msg, uint8_t *codeword);
+int cgf_rs_decode(uint8_t *codeword, int *corrected);
+void cgf_rs_encode_frow(uint8_t *frow);
+int cgf_rs_decode_frow(uint8_t *frow, int *corrected, int *uncorr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,71 @@
+# C reference model: self-tests, Python cross-checks, threshold and bound runs
+MODEL_DIR := dv/model
+MODEL_BUILD := $(BUILD)/model
+MODEL_CC ?= gcc
+MODEL_CFLAGS := -O2 -std=c99 -D_POSIX_C_SOURCE=200809L -Wall -Wextra -fPIC
+MODEL_SRCS := $(addprefix $(MODEL_DIR)/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c)
+MODEL_HDRS := $(MODEL_DIR)/cgf_model.h
+
+# Threshold run: seeded blocks 0..N-1 on a BER grid of MODEL_STEP, bisected between grid points LOW and HIGH
+MODEL_SEED ?= 1
+MODEL_BLOCKS ?= 2000
+MODEL_STEP ?= 1e-5
+MODEL_LOW ?= 1
+MODEL_HIGH ?= 600
+MODEL_THREADS ?= 4
+
+# Grid point of the committed threshold (reverting on, seven iterations)
+MODEL_THRESHOLD_GRID ?= 376
+
+MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_DIR)/cgf_model_dpi.c
+MODEL_DPI_BIN := $(MODEL_BUILD)/dpi_obj/cgf_model_dpi_tb
+
+TEST_TARGETS += test-model
+.PHONY: test-model threshold bound-check
+
+$(MODEL_BUILD)/libcgf_model.so: $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SRCS) -lm
+
+$(MODEL_BUILD)/cgf_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_model_test.c
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/cgf_model_test.c -lm
+
+$(MODEL_BUILD)/cgf_threshold: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_threshold.c
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/cgf_threshold.c -lm -lpthread
+
+# Verilator compiles the model sources as C++ together with the smoke testbench
+$(MODEL_DPI_BIN): $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_model_dpi.h $(MODEL_DIR)/cgf_model_dpi.svh \
+		$(MODEL_DIR)/cgf_model_dpi_tb.sv
+	@mkdir -p $(MODEL_BUILD)
+	$(VERILATOR) --binary -j 2 -Wall -Wno-DECLFILENAME -I$(MODEL_DIR) --top-module cgf_model_dpi_tb \
+		--Mdir $(MODEL_BUILD)/dpi_obj -o cgf_model_dpi_tb -CFLAGS "-O2 -I$(CURDIR)/$(MODEL_DIR)" \
+		$(MODEL_DIR)/cgf_model_dpi_tb.sv $(MODEL_DPI_SRCS) > $(MODEL_BUILD)/dpi_build.log 2>&1 \
+		|| { tail -30 $(MODEL_BUILD)/dpi_build.log; exit 1; }
+
+test-model: $(MODEL_BUILD)/cgf_model_test $(MODEL_BUILD)/libcgf_model.so $(MODEL_DPI_BIN)
+	$(MODEL_BUILD)/cgf_model_test
+	$(MODEL_DPI_BIN)
+	$(PYTHON) $(MODEL_DIR)/check_galois.py $(MODEL_BUILD)/libcgf_model.so
+	$(PYTHON) $(MODEL_DIR)/check_reedsolo.py $(MODEL_BUILD)/libcgf_model.so
+	@echo "test-model: PASS"
+
+THRESHOLD_ARGS = -s $(MODEL_SEED) -n $(MODEL_BLOCKS) -g $(MODEL_STEP) -l $(MODEL_LOW) -h $(MODEL_HIGH) -t $(MODEL_THREADS)
+
+# Each run writes its log first, so a failing run fails the target
+threshold: $(MODEL_BUILD)/cgf_threshold
+	$(MODEL_BUILD)/cgf_threshold bisect $(THRESHOLD_ARGS) -r 1 -i 7 > $(MODEL_BUILD)/thr_rev7.log \
+		|| { cat $(MODEL_BUILD)/thr_rev7.log; exit 1; }
+	$(MODEL_BUILD)/cgf_threshold bisect $(THRESHOLD_ARGS) -r 0 -i 7 > $(MODEL_BUILD)/thr_plain7.log \
+		|| { cat $(MODEL_BUILD)/thr_plain7.log; exit 1; }
+	$(MODEL_BUILD)/cgf_threshold bisect $(THRESHOLD_ARGS) -r 0 -i 10 > $(MODEL_BUILD)/thr_plain10.log \
+		|| { cat $(MODEL_BUILD)/thr_plain10.log; exit 1; }
+	@cat $(MODEL_BUILD)/thr_rev7.log $(MODEL_BUILD)/thr_plain7.log $(MODEL_BUILD)/thr_plain10.log
+
+bound-check: $(MODEL_BUILD)/cgf_threshold
+	@test $(MODEL_THRESHOLD_GRID) -gt 0 || { echo "bound-check: FAIL (no threshold grid point set)"; exit 1; }
+	$(MODEL_BUILD)/cgf_threshold scan $(THRESHOLD_ARGS) -r 1 -i 7 -p $$(($(MODEL_THRESHOLD_GRID) + 1)) -c 2 \
+		> $(MODEL_BUILD)/bound_scan.log || { cat $(MODEL_BUILD)/bound_scan.log; exit 1; }
+	@cat $(MODEL_BUILD)/bound_scan.log
+	$(PYTHON) $(MODEL_DIR)/dead_pattern_bound.py --check $(MODEL_BUILD)/bound_scan.log
