@@ -401,6 +401,92 @@ Scheduler to buffer (``cgf_itr`` to ``cgf_buf``)
 
 Groups of a half-pass arrive in increasing order. A group's matrix is XORed into the block's bitmap. Row pass 1 sends every group 0 to 63 once, groups 0 to 60 before ``syn_hand_c`` and groups 61 to 63 after it.
 
+The matrix of a group issued in cycle t is on ``itr_flip_map`` in cycle t+15. A block that was not ok at every handoff strobe still gets ``itr_blk_done``, with ``itr_blk_decoded`` low, in the cycle after its ``syn_hand_c``. If row pass 1 had already started for it, its bitmap holds some flips, which the buffer ignores.
+
+Decode schedule
+~~~~~~~~~~~~~~~
+
+The schedule depends only on the handoff strobes, never on the errors. Let B be the cycle of ``syn_hand_b`` and C the cycle of ``syn_hand_c`` of a block that was ok at all three strobes. Cycle numbers below are the cycles in which a signal is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Row pass 1, group g = 0 to 60 issued
+     - B+1+g
+   * - ``itr_blk_start``
+     - C+1
+   * - Row pass 1, group g = 61 to 63 issued
+     - C+g-60
+   * - Half-pass h = 1 to 13 (odd h is column pass (h+1)/2, even h is row pass h/2+1), group g issued
+     - C+40+88(h-1)+g
+   * - Result of the group issued in cycle t on ``itr_res_*``
+     - t+12
+   * - Veto for that result sampled on ``rvt_veto``
+     - t+14
+   * - Flip matrix of that group on ``itr_flip_*``
+     - t+15
+   * - ``itr_blk_done`` with ``itr_blk_decoded`` high
+     - C+1184 (C + ``CGF_DECODE_CYCLES``)
+
+The last group of a half-pass is folded into the other dimension in cycle t+16, so every syndrome is settled well before the next half-pass reads it. ``syn_hand_c`` must come at least 62 cycles after ``syn_hand_b``, which the frame timing gives with more than a thousand cycles to spare. Testbenches can compare the decoder syndromes through the hierarchical names ``u_state.itr_sr_q`` (row r in bits 30r+29:30r) and ``u_state.itr_sc_q`` (column c likewise) inside ``cgf_itr``. At the first cycle of each half-pass every entry equals the syndrome of the received block XOR the flips sent so far.
+
+A decode is cut when ``buf_rd_start`` names its slot, or when ``syn_hand_a``, ``syn_hand_b`` or ``syn_hand_c`` arrives while it runs (outside the gearbox envelope only). Issue stops at once, every group in flight is dropped, and ``itr_blk_done`` follows in the next cycle with ``itr_blk_decoded`` and ``itr_blk_uncorr`` high. Flip matrices already sent stay in the bitmap.
+
+Scheduler and reverting (``cgf_itr``, ``cgf_rvt``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``rvt_undo_valid``
+     - in
+     - 16 x 3
+     - Undo e of column lane k valid, bit 3k+e. Sampled in the issue cycle of a column-pass group and ignored in row passes.
+   * - ``rvt_undo_row``
+     - in
+     - 16 x 3 x 10
+     - Row of undo e of lane k in bits 30k+10e+9:30k+10e. A row of 1016 or more is ignored.
+   * - ``rvt_veto``
+     - in
+     - 16
+     - Lane k's own flips are withheld. Sampled two cycles after the result cycle.
+   * - ``itr_res_valid``
+     - out
+     - 1
+     - Solver results of one group, in every half-pass.
+   * - ``itr_res_col``
+     - out
+     - 1
+     - 0 for a row pass, 1 for a column pass.
+   * - ``itr_res_pass``
+     - out
+     - 3
+     - Iteration, 1 to 7.
+   * - ``itr_res_group``
+     - out
+     - 6
+     - Group g. Lane k is row or column 16g+k.
+   * - ``itr_res_fail``
+     - out
+     - 16
+     - Lane k failed.
+   * - ``itr_res_nerr``
+     - out
+     - 16 x 2
+     - Errors found by lane k, 0 when it failed.
+   * - ``itr_res_pos``
+     - out
+     - 16 x 3 x 10
+     - Array index of error e of lane k in bits 30k+10e+9:30k+10e (column in a row pass, row in a column pass), in decreasing index. Unused entries are zero.
+
+An undo is a flip like any other. Its syndrome is added to SC[c] before the solver sees the column, its position goes into the flip matrix and the row accumulator, and it is applied whether or not the lane is vetoed. A veto withholds only the lane's new flips, so SC[c] then keeps the syndrome the solver saw. The idle lanes (rows 1016 to 1023 and column 1023) always report success with no errors. With ``rvt_undo_valid`` and ``rvt_veto`` tied low the scheduler runs plain iterative decoding.
+
 Framer to encoder (``cgf_txf``, ``cgf_enc``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -458,6 +544,8 @@ Meeting on one resource
      - Row pass 1 overwrites every tile, so nothing of the earlier block remains.
    * - A flip and its undo at one position in one group
      - They cancel, because the matrix is XORed.
+   * - A rejected ``syn_hand_c`` and a cut in one cycle
+     - The cut is reported first and the rejected block's ``itr_blk_done`` follows one cycle later.
    * - Row parity write and column parity write to the parity ring in one cycle
      - The row parity word is written and the column parity word waits one cycle.
    * - Write and read of one parity ring word in one cycle

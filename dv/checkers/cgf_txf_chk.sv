@@ -1,0 +1,76 @@
+// Framer checker: line timing, client handshake and encoder stream
+module cgf_txf_chk #(
+    parameter int D_TX = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tx_line_req,
+    input logic tx_line_valid,
+    input logic s_axis_tvalid,
+    input logic s_axis_tready,
+    input logic [511:0] s_axis_tdata,
+    input logic s_axis_tuser0,
+    input logic txf_info_valid,
+    input logic txf_par_rd,
+    input logic sts_tx_underrun,
+    input logic [15:0] sts_tx_discard
+);
+
+  // Requests seen after reset, D_TX deep
+  logic [D_TX-1:0] req_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) req_hist_q <= '0;
+    else req_hist_q <= {req_hist_q[D_TX-2:0], tx_line_req};
+  end
+
+  a_line_after_d_tx :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_line_valid == req_hist_q[D_TX-1]);
+
+  a_ready_needs_request :
+  assert property (@(posedge clk) s_axis_tready |-> tx_line_req && rst_n);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !tx_line_valid);
+
+  a_info_follows_request :
+  assert property (@(posedge clk) disable iff (!rst_n) txf_info_valid |-> req_hist_q[0]);
+
+  a_read_follows_request :
+  assert property (@(posedge clk) disable iff (!rst_n) txf_par_rd |-> req_hist_q[0]);
+
+  a_underrun_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_tx_underrun |=> sts_tx_underrun);
+
+  a_discard_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 sts_tx_discard == $past(
+      sts_tx_discard
+  ) || sts_tx_discard == $past(
+      sts_tx_discard
+  ) + 1'b1);
+
+  // Client side of AXI4-Stream, checked on the testbench
+  a_client_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tuser0
+  ));
+
+endmodule
+
+bind cgf_txf cgf_txf_chk u_txf_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tx_line_req    (tx_line_req),
+    .tx_line_valid  (tx_line_valid),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tuser0  (s_axis_tuser[0]),
+    .txf_info_valid (txf_info_valid),
+    .txf_par_rd     (txf_par_rd),
+    .sts_tx_underrun(sts_tx_underrun),
+    .sts_tx_discard (sts_tx_discard)
+);

@@ -1,0 +1,21 @@
+# Product encoder unit test and lint
+TEST_TARGETS += test-enc
+LINT_TARGETS += lint-enc
+
+ENC_RTL := rtl/lib/cgf_ram_1r1w.v rtl/enc/cgf_enc_row.v rtl/enc/cgf_enc_col.v rtl/enc/cgf_enc.v
+ENC_INC := -Irtl/include -Irtl/enc
+
+.PHONY: test-enc lint-enc
+
+test-enc:
+	@mkdir -p $(BUILD)/enc
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal $(ENC_INC) \
+	  --top-module tb_cgf_enc -Mdir $(BUILD)/enc -o Vtb_cgf_enc \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/enc" \
+	  $(ENC_RTL) dv/checkers/cgf_enc_chk.sv dv/unit/enc/tb_cgf_enc.sv dv/unit/enc/cgf_enc_ref.c \
+	  > $(BUILD)/enc/build.log 2>&1 || (tail -40 $(BUILD)/enc/build.log; exit 1)
+	$(BUILD)/enc/Vtb_cgf_enc
+
+lint-enc:
+	$(VERILATOR) --lint-only -Wall $(ENC_INC) --top-module cgf_enc $(ENC_RTL)
+	$(SLANG) -q $(ENC_INC) --top cgf_enc $(ENC_RTL)
