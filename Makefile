@@ -10,9 +10,12 @@ TEST_TARGETS :=
 LINT_TARGETS :=
 VLT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all ci lint test elab clean
+.PHONY: all ci lint test elab mutants clean
 all: ci
-ci: lint test elab
+ci: lint test elab mutants
+
+# Units whose share of the mutant table runs in CI
+MUTANT_UNITS := enc txf
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
@@ -30,6 +33,9 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/term.log -p 'read_slang $(INC) -F $(TERM_F) --top cgf_term_top; script syn/elab_check.ys'
 	@echo "elab: passed"
+
+mutants:
+	scripts/mutants_run.sh $(MUTANT_UNITS)
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) test targets passed"
