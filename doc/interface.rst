@@ -226,7 +226,7 @@ Aligner to buffer and syndrome generator (``cgf_rxa``)
      - Pulses exactly ``CGF_RXA_LAT`` cycles after the ``rx_line_valid`` cycle of a line word that holds the first lane of an info word.
    * - ``rxa_info_valid``
      - 1
-     - An info word is complete. Info words complete in the order of their ``rxa_first`` pulses, and each pulse is followed by exactly one completion, also across a frame slip (a partial word is then completed as it is and flagged out of frame).
+     - An info word is complete. Completions come in the order of their ``rxa_first`` pulses, exactly one for each pulse, and at most one per line word, ``CGF_RXA_LAT`` cycles after a line word (see below).
    * - ``rxa_info_data``
      - 512
      - Descrambled info word.
@@ -244,13 +244,13 @@ Aligner to buffer and syndrome generator (``cgf_rxa``)
      - Info word 0 of a frame.
    * - ``rxa_info_sync``
      - 1
-     - The aligner was in frame and multiframe for every lane of the word.
+     - The aligner was in frame and in multiframe for every lane of the word.
    * - ``rxa_par_valid``
      - 1
-     - A parity word (four FEC lanes) is complete.
+     - A parity word (four FEC lanes) is complete, ``CGF_RXA_LAT`` cycles after the line word that holds its last lane.
    * - ``rxa_par_data``
      - 512
-     - Descrambled parity stream bits, stream bit 512k first.
+     - Descrambled parity stream bits, stream bit 512k in bit 511.
    * - ``rxa_par_index``
      - 7
      - Parity stream word k, 0 to 127, of the owning block.
@@ -263,6 +263,36 @@ Aligner to buffer and syndrome generator (``cgf_rxa``)
    * - ``rxa_par_last``
      - 1
      - This parity word is word 117, so its line word is the owning block's last input word.
+
+The aligner joins each line word with the previous one and looks for FAS at 512 shifts. Shift o means that the frame starts o bits before the first bit of the current line word, so shift 0 is a frame that starts on a word boundary. The aligned word at shift o is bits 511+o down to o of the 1024-bit pair {previous word, current word}, and a frame found at shift o has its frame word 0 in the current line word. The first line word after reset has no previous word, so only shift 0 can match in it.
+
+The frame state works on line words as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Line word
+     - Next
+   * - Hunt
+     - FAS at one or more shifts
+     - The lowest shift is taken, this line word becomes frame word 0, presync.
+   * - Presync
+     - Frame word 0 (one frame after the hit)
+     - Sync if FAS is exact at the same shift, otherwise hunt from the next line word.
+   * - Sync
+     - Frame word 0
+     - A FAS with any of its 48 bits wrong is errored. The fifth errored FAS in a row gives hunt.
+
+The frame word counter counts line words modulo 255 in every state, so while hunting it keeps the last frame position. After reset the first line word accepted is frame word 0 at shift 0. A hunt hit restarts the counter at frame word 0. When that hit is at a different shift or frame position, we call it a frame slip. ``sts_oof`` is high whenever the state is not sync.
+
+The descrambler restarts at every frame word 0. The multiframe logic reads MFAS (byte 6 of frame word 0, after descrambling) at each frame word 0 while in sync. Out of multiframe, the aligner goes in multiframe when an MFAS equals the previous one plus one (modulo 256). In multiframe, the MFAS count advances by one per frame whatever is received, and five received values in a row that differ from it give out of multiframe. Any state other than sync forces out of multiframe. ``sts_oom`` is high out of multiframe. The block number, the frame of the block (MFAS[2:0]) and the parity stream index are taken from the MFAS count. Out of multiframe the count follows the received MFAS while in sync and counts on by one per frame otherwise.
+
+``sts_lof`` rises when the aligner has been out of frame at ``CGF_LOF_FRAMES`` frame word 0 events in a row, and falls when it has been in sync at as many in a row. ``CGF_LOF_FRAMES`` is a parameter of ``cgf_rxa``, 2568 by default (about 3 ms). After reset ``sts_oof`` and ``sts_oom`` are high, ``sts_lof`` is low, the MFAS count is 255 so that the first frame is MFAS 0, and the slot counter is 2 so that the first block start gives slot 0.
+
+Statuses and sync flags change with the events of the line word that caused the change, ``CGF_RXA_LAT`` cycles after it. The sync flag of a line word uses the state after that word, so frame word 0 of a fifth errored FAS is already out of frame, and frame word 0 where presync becomes sync is in frame.
+
+Info words are normally complete in the line word that holds their last lane. A frame slip can leave an info word open (its first lanes were sent, as in frame words 59 to 62, 123 to 126 and 187 to 190). Frame word 0 of the new frame then completes that word as it is, with its missing lanes zero and its sync flag low, followed by info word 0 of the new frame. Because only one completion leaves per line word, the completions of the new frame trail their last lane by one line word until the first line word that completes nothing (frame word 59). The buffer and the syndrome generator must therefore take completions in order and must not assume that a completion arrives in the cycle of its last lane. Parity words left open by a frame slip are dropped without a completion.
 
 Syndrome generator to scheduler (``cgf_syn``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,2 @@
+rtl/bch/cgf_bch_solver.v
+rtl/bch/cgf_bch.v
