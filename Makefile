@@ -15,7 +15,7 @@ all: ci
 ci: lint test elab mutants
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := enc txf
+MUTANT_UNITS := enc txf bch
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
