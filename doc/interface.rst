@@ -307,19 +307,19 @@ Column syndromes from the syndrome generator are partial. They cover rows 0 to 9
      - Description
    * - ``syn_hand_a``
      - 1
-     - One-cycle strobe after info word 1911. The scheduler loads columns 0 to 992 of ``syn_col`` and rows 0 to 886 of ``syn_row`` in that cycle.
+     - One-cycle strobe exactly 3 cycles after the ``rxa_info_valid`` cycle of info word 1911. The scheduler loads columns 0 to 992 of ``syn_col`` and rows 0 to 886 of ``syn_row`` in that cycle.
    * - ``syn_hand_b``
      - 1
-     - One-cycle strobe after parity word 57 (the last row parity bit). The scheduler loads columns 993 to 1022 of ``syn_col`` and rows 887 to 985 of ``syn_row``.
+     - One-cycle strobe exactly 4 cycles after the ``rxa_par_valid`` cycle of parity word 57 (the last row parity bit). The scheduler loads columns 993 to 1022 of ``syn_col`` and rows 887 to 985 of ``syn_row``.
    * - ``syn_hand_c``
      - 1
-     - One-cycle strobe after parity word 117 (the last input word). The scheduler loads ``syn_prow`` into rows 986 to 1015. Every column parity update of the block has been issued before it.
+     - One-cycle strobe exactly 7 cycles after the ``rxa_par_valid`` cycle of parity word 117 (the last input word). The scheduler loads ``syn_prow`` into rows 986 to 1015. Every column parity update of the block has been issued before it.
    * - ``syn_hand_slot``
      - 2
      - Slot of the handed block, valid with each strobe.
    * - ``syn_hand_ok``
      - 1
-     - Valid with each strobe. Every info and parity word of the block so far arrived in sync, in order and with no word missing.
+     - Valid with each strobe. Every info and parity word of the block so far arrived in sync, in order and with no word missing (see below).
    * - ``syn_col``
      - 1023 x 30
      - Partial column syndromes, column c in bits 30c+29:30c.
@@ -339,7 +339,13 @@ Column syndromes from the syndrome generator are partial. They cover rows 0 to 9
      - 17 x 30
      - Update u of column 17g+k in bits 30k+29:30k. The scheduler sets SC[c] to SC[c] times {alpha^150, alpha^90, alpha^30} plus u, where u is the syndrome of the column's 30 parity bits, parity row 986+p at degree 29-p.
 
-Groups are issued in increasing order, at most one per cycle, each exactly once per block, and only between ``syn_hand_b`` and ``syn_hand_c`` of the same block.
+The handed values are only guaranteed in the strobe cycle. From the next cycle on, the next block's information may already change columns 0 to 992 and rows 0 to 886, so the scheduler must copy them in the cycle of ``syn_hand_a``.
+
+Groups are issued in increasing order, at most one per cycle, each exactly once per block, and only between ``syn_hand_b`` and ``syn_hand_c`` of the same block (never in the cycle of either strobe). A block handed with ``syn_hand_c`` and ``syn_hand_ok`` high has had all 61 groups. A block whose ``syn_hand_b`` came with ``syn_hand_ok`` low gets no groups, and if the block breaks after ``syn_hand_b`` the remaining groups are not issued.
+
+The strobes of a block always come in the order A, B, C, and a block can stop after A or after B. ``syn_hand_a`` comes for every info word 1911 that arrives, whatever its flags. ``syn_hand_b`` and ``syn_hand_c`` come when parity word 57 or 117 arrives with the slot of the last ``syn_hand_a``, provided that block has had A (for B) or B (for C). A new ``syn_hand_a`` ends the previous block, and any strobe still due for it is dropped. A broken block is therefore still handed at each trigger word that arrives, with ``syn_hand_ok`` low, and a block whose info word 1911 is lost gets no strobes at all.
+
+``syn_hand_ok`` is high at A when info words 0 to 1911 of the block all arrived with sync set, consecutively and with one slot, and parity words 0 to 51 of the same slot had done the same, with no parity word past 56 yet. At B it also needs parity words 52 to 57, and at C parity words up to 117 and all 61 groups issued. Parity words 118 to 127 are ignored. After a datapath reset, nothing is handed with ``syn_hand_ok`` high until a block has been seen from info word 0 and parity word 0, so the block that was in flight at the reset is either not handed or handed with ``syn_hand_ok`` low. A word that arrives in the first cycle with ``rst_n`` high is taken.
 
 Scheduler and solvers (``cgf_itr``, ``cgf_bch``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -574,6 +580,8 @@ Meeting on one resource
      - Row pass 1 overwrites every tile, so nothing of the earlier block remains.
    * - A flip and its undo at one position in one group
      - They cancel, because the matrix is XORed.
+   * - Block b+1's information and the syndromes block b still hands over at B and C
+     - They never share a register. Block b+1 first reaches row 887 at its info word 1719, long after block b's B, and the parity columns and rows are only written by parity words.
    * - A rejected ``syn_hand_c`` and a cut in one cycle
      - The cut is reported first and the rejected block's ``itr_blk_done`` follows one cycle later.
    * - Row parity write and column parity write to the parity ring in one cycle

@@ -128,7 +128,7 @@ The scrambler is the G.709 frame-synchronous scrambler, x^16+x^12+x^3+x+1. Its s
 
 The keystream starts with the bytes FF FF 0F 09 F6 36 C7 94, so an MFAS of 0x00 is sent as 0xFF. The FAS bytes are sent unscrambled. Everything else in the frame is scrambled, the FEC area included. Parity is computed on the unscrambled data, and the receiver descrambles with the same sequence before anything else sees the words.
 
-``cgf_rxa`` finds FAS at any of the 512 bit offsets and declares in-frame, OOF, OOM and LOF as G.709 specifies for OTUk frame and multiframe alignment.
+``cgf_rxa`` finds FAS at any of the 512 bit offsets. A hunt hit moves to presync, and an exact FAS at the same position one frame later gives sync. In sync a FAS with any of its 48 bits wrong is errored, and the fifth errored FAS in a row returns to hunt (OOF). LOF is declared after ``CGF_LOF_FRAMES`` frames (2568 by default, about 3 ms) out of frame in a row and cleared after as many in frame. Multiframe alignment is gained when two MFAS values in a row increment by one and lost after five mismatches in a row. The exact rules, including what happens in the cycle of a change, are in the aligner section of the interface page.
 
 Blocks and slots
 ----------------

@@ -1,0 +1,77 @@
+// Frame aligner checker, bound into every cgf_rxa
+module cgf_rxa_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic rx_line_valid,
+    input logic rxa_first,
+    input logic rxa_info_valid,
+    input logic [10:0] rxa_info_index,
+    input logic [1:0] rxa_info_slot,
+    input logic rxa_par_valid,
+    input logic [6:0] rxa_par_index,
+    input logic [1:0] rxa_par_slot,
+    input logic rxa_par_last,
+    input logic skid_overrun
+);
+
+  `include "cgf_frame.vh"
+  `include "cgf_sched.vh"
+
+  // Info words started and not yet completed
+  logic [2:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= '0;
+    else open_q <= open_q + 3'(rxa_first) - 3'(rxa_info_valid);
+  end
+
+  // Fixed latency, so at most one event of each kind per line word
+  a_first_lat :
+  assert property (@(posedge clk) disable iff (!rst_n) rxa_first |-> $past(
+      rx_line_valid && rst_n, CGF_RXA_LAT
+  ));
+  a_info_lat :
+  assert property (@(posedge clk) disable iff (!rst_n) rxa_info_valid |-> $past(
+      rx_line_valid && rst_n, CGF_RXA_LAT
+  ));
+  a_par_lat :
+  assert property (@(posedge clk) disable iff (!rst_n) rxa_par_valid |-> $past(
+      rx_line_valid && rst_n, CGF_RXA_LAT
+  ));
+
+  // One completion per first, in order
+  a_info_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rxa_info_valid |-> open_q != 0 || rxa_first);
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q <= 3'd2);
+  a_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) !skid_overrun);
+
+  // Tag ranges
+  a_info_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxa_info_valid |-> 32'(rxa_info_index) < CGF_BLK_INFO_WORDS && 32'(rxa_info_slot) < CGF_SLOTS);
+  a_par_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxa_par_valid |-> 32'(rxa_par_slot) < CGF_SLOTS && rxa_par_last == (32'(rxa_par_index) == CGF_PAR_WORD_LAST));
+
+  // Nothing leaves while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rxa_first && !rxa_info_valid && !rxa_par_valid);
+
+endmodule
+
+bind cgf_rxa cgf_rxa_chk u_rxa_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rx_line_valid (rx_line_valid),
+    .rxa_first     (rxa_first),
+    .rxa_info_valid(rxa_info_valid),
+    .rxa_info_index(rxa_info_index),
+    .rxa_info_slot (rxa_info_slot),
+    .rxa_par_valid (rxa_par_valid),
+    .rxa_par_index (rxa_par_index),
+    .rxa_par_slot  (rxa_par_slot),
+    .rxa_par_last  (rxa_par_last),
+    .skid_overrun  (rxa_skid_overrun)
+);

@@ -1,0 +1,4 @@
+cgf_rxa_scr.v
+cgf_rxa_fas.v
+cgf_rxa_unpack.v
+cgf_rxa.v
