@@ -15,7 +15,7 @@ all: ci
 ci: lint test elab mutants
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := enc txf bch
+MUTANT_UNITS := enc txf bch rxa
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
@@ -25,8 +25,10 @@ TERM_F := rtl/cgf_term.f
 lint: $(LINT_TARGETS) lint-term
 	@echo "lint: passed"
 
+# The include files hold the whole set of shared constants and each module uses part of
+# them, so unused localparams are waived for the whole build (UNUSEDPARAM)
 lint-term:
-	$(VERILATOR) --lint-only -Wall $(INC) $(VLT_WAIVERS) -f $(TERM_F) --top-module cgf_term_top
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(INC) $(VLT_WAIVERS) -f $(TERM_F) --top-module cgf_term_top
 	$(SLANG) -q $(INC) -f $(TERM_F) --top cgf_term_top
 
 elab:
