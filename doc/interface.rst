@@ -470,6 +470,43 @@ The last group of a half-pass is folded into the other dimension in cycle t+16, 
 
 A decode is cut when ``buf_rd_start`` names its slot, or when ``syn_hand_a``, ``syn_hand_b`` or ``syn_hand_c`` arrives while it runs (outside the gearbox envelope only). Issue stops at once, every group in flight is dropped, and ``itr_blk_done`` follows in the next cycle with ``itr_blk_decoded`` and ``itr_blk_uncorr`` high. Flip matrices already sent stay in the bitmap.
 
+Buffer readout (``cgf_buf``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer writes every info word into a ring of 5,736 words when its ``rxa_info_valid`` comes and reads it back exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` cycles after its ``rxa_first``. The output valid is therefore ``rxa_first`` delayed by that amount in every cycle, whatever the data, the alignment state or the decode. The terminal top maps the stream to ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tuser[2:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``buf_out_valid``
+     - 1
+     - One info word, ``CGF_D_RX`` - ``CGF_RXA_LAT`` cycles after its ``rxa_first``.
+   * - ``buf_out_data``
+     - 512
+     - The word, with its block's flips XORed in when that block was decoded.
+   * - ``buf_out_sof``
+     - 1
+     - ``rxa_info_sof`` of the word.
+   * - ``buf_out_err``
+     - 1
+     - The word was not corrected: its block was not started, not decoded, cut, or reported uncorrectable.
+   * - ``buf_out_oof``
+     - 1
+     - ``rxa_info_sync`` of the word was low.
+
+The sideband outputs are low while ``buf_out_valid`` is low. Info word i of a block holds information bits q = 512i to 512i+511, bit q = 512i+k in data bit 511-k, at row (q+154)/993 and column (q+154) mod 993. For example, word 0 covers row 0, columns 154 to 665, and word 1 covers row 0, columns 666 to 992, then row 1, columns 0 to 184.
+
+``buf_rd_start`` pulses 7 cycles before ``buf_out_valid`` of every word with index 0 and ``rxa_info_sync`` high, with that word's slot on ``buf_rd_slot``.
+
+A run is a sequence of words written one after the other in the same slot, each with an index one above the word before. A word with index 0 always begins a run. At ``itr_blk_start`` the buffer records the run that holds the newest word written to that slot, so the start must come after the ``rxa_info_valid`` of the block's word 1911 (the same cycle is allowed) and before any word of the next block of that slot arrives. A later ``itr_blk_done`` for the slot sets the result of that record. A word of the recorded run is corrected when the result has ``itr_blk_decoded`` high and has ``buf_out_err`` low when ``itr_blk_uncorr`` is also low. The record is dropped after its run's word 1911 has been read out, and ``itr_blk_done`` without a record is ignored. The result is sampled for each word 2 cycles before its ``buf_out_valid``. The scheduler reports a cut one cycle after ``buf_rd_start``, which leaves 4 cycles to spare.
+
+Flip groups 2P and 2P+1 of one half-pass and slot must follow each other in the sequence of groups, the even one first, at most one group per cycle. The pair is XORed into tile row P (row pass) or tile column P (column pass) of the slot's bitmap, or written outright in row pass 1, so a bitmap never depends on what an earlier block left. The even group is held for as long as its partner takes, which covers the split of row pass 1 after group 60. Each slot's bitmap has 32 banks of 32 words of 1024 bits. Tile (I,J) sits in bank (I+J) mod 32, word I, and bit 32y+x of the word is row 32I+y, column 32J+x. Parity positions are stored like any other, but the received parity store for counting corrected parity bits is not built yet.
+
+``rst_n`` clears the pointers, the pacing ring and the block records, and the words in flight are lost. The bitmaps keep their contents until the next row pass 1 of each slot overwrites them. An ``rxa_first`` in the first cycle after reset is output normally.
+
 Scheduler and reverting (``cgf_itr``, ``cgf_rvt``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -573,7 +610,11 @@ Meeting on one resource
    * - Case
      - Outcome
    * - Write and read of the data delay buffer in one cycle
-     - They are always in different banks, because the read trails the write by 1,912 to 3,824 words.
+     - They are always in different banks, because the read trails the write by 1,912 to 3,824 words (3,649 to 3,765 measured with spread, bunched and random gaps).
+   * - A readout row fetch and a bitmap update of one slot in one cycle (only after the readout cut a running decode)
+     - The fetch wins and the update of that pair is dropped. The block is flagged anyway.
+   * - ``itr_blk_start`` for a slot while another block of that slot is still being read out (outside the gearbox envelope only)
+     - The record is replaced, and the remaining words of the older block pass uncorrected and flagged.
    * - A decode and the readout of one slot
      - The readout start cuts the decode. The flips made so far are applied and the block is flagged.
    * - Row pass 1 of a new block and a bitmap left by an earlier block in the same slot
