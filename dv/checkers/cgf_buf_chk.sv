@@ -1,0 +1,259 @@
+// Assertions for cgf_buf, bound to every instance
+module cgf_buf_chk (
+    clk,
+    rst_n,
+    rxa_first,
+    rxa_info_valid,
+    rxa_info_slot,
+    itr_flip_valid,
+    itr_flip_slot,
+    itr_blk_start,
+    itr_blk_done,
+    itr_blk_slot,
+    buf_go,
+    buf_upd,
+    buf_upd_lonely,
+    buf_fetch,
+    buf_bm_upd_rd,
+    buf_bm_upd_wr,
+    buf_bm_drop,
+    buf_dly_wbank,
+    buf_dly_woff,
+    buf_dly_rbank,
+    buf_dly_roff,
+    buf_blk_live,
+    buf_blk_done,
+    buf_rd_start,
+    buf_rd_slot,
+    buf_out_valid,
+    buf_out_sof,
+    buf_out_err,
+    buf_out_oof
+);
+
+  `include "cgf_frame.vh"
+  `include "cgf_sched.vh"
+
+  localparam int Delay = CGF_D_RX - CGF_RXA_LAT;
+  localparam int BankWords = CGF_BLK_INFO_WORDS;
+  localparam int RingWords = 3 * BankWords;
+  localparam int MaxOpen = 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rxa_first;
+  input logic rxa_info_valid;
+  input logic [1:0] rxa_info_slot;
+  input logic itr_flip_valid;
+  input logic [1:0] itr_flip_slot;
+  input logic itr_blk_start;
+  input logic itr_blk_done;
+  input logic [1:0] itr_blk_slot;
+  input logic buf_go;
+  input logic buf_upd;
+  input logic buf_upd_lonely;
+  input logic [CGF_SLOTS-1:0] buf_fetch;
+  input logic [CGF_SLOTS-1:0] buf_bm_upd_rd;
+  input logic [CGF_SLOTS-1:0] buf_bm_upd_wr;
+  input logic [CGF_SLOTS-1:0] buf_bm_drop;
+  input logic [1:0] buf_dly_wbank;
+  input logic [CGF_IWW-1:0] buf_dly_woff;
+  input logic [1:0] buf_dly_rbank;
+  input logic [CGF_IWW-1:0] buf_dly_roff;
+  input logic [CGF_SLOTS-1:0] buf_blk_live;
+  input logic [CGF_SLOTS-1:0] buf_blk_done;
+  input logic buf_rd_start;
+  input logic [1:0] buf_rd_slot;
+  input logic buf_out_valid;
+  input logic buf_out_sof;
+  input logic buf_out_err;
+  input logic buf_out_oof;
+
+  // Fixed delay: rxa_first history over exactly Delay cycles
+  bit chk_first_hist[Delay];
+  int chk_hist_ptr;
+  int chk_since;
+  wire chk_first_then = (chk_since >= Delay) && chk_first_hist[chk_hist_ptr];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_since <= 0;
+      chk_hist_ptr <= 0;
+    end else begin
+      chk_first_hist[chk_hist_ptr] <= rxa_first;
+      chk_hist_ptr <= (chk_hist_ptr == Delay - 1) ? 0 : chk_hist_ptr + 1;
+      if (chk_since < Delay) chk_since <= chk_since + 1;
+    end
+  end
+
+  a_fixed_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_out_valid == chk_first_then)
+  else $error("cgf_buf: buf_out_valid is not rxa_first delayed by %0d cycles", Delay);
+
+  a_flags_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !buf_out_valid |-> !buf_out_sof && !buf_out_err && !buf_out_oof)
+  else $error("cgf_buf: output flag without buf_out_valid");
+
+  // Starts and completions pair up in order
+  int chk_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_open <= 0;
+    else chk_open <= chk_open + int'(rxa_first) - int'(rxa_info_valid);
+  end
+
+  a_open_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_open + int'(rxa_first) - int'(rxa_info_valid) inside {[0 : MaxOpen]})
+  else $error("cgf_buf: rxa_info_valid without an open rxa_first, or too many open words");
+
+  // Data delay buffer pointers, counted independently
+  int chk_wr_words;
+  int chk_rd_words;
+  int chk_trail_min;
+  int chk_trail_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wr_words <= 0;
+      chk_rd_words <= 0;
+    end else begin
+      chk_wr_words <= chk_wr_words + int'(rxa_info_valid);
+      chk_rd_words <= chk_rd_words + int'(buf_go);
+    end
+  end
+
+  a_wr_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxa_info_valid |-> int'(buf_dly_wbank) == (chk_wr_words % RingWords) / BankWords &&
+      int'(buf_dly_woff) == chk_wr_words % BankWords)
+  else $error("cgf_buf: write pointer off its count");
+
+  a_rd_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_go |-> int'(buf_dly_rbank) == (chk_rd_words % RingWords) / BankWords &&
+      int'(buf_dly_roff) == chk_rd_words % BankWords)
+  else $error("cgf_buf: read pointer off its count");
+
+  a_bank_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxa_info_valid && buf_go |-> buf_dly_wbank != buf_dly_rbank)
+  else $error("cgf_buf: delay buffer read and write in bank %0d in one cycle", buf_dly_wbank);
+
+  a_trail_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_go |-> chk_wr_words - chk_rd_words <= 2 * BankWords)
+  else $error("cgf_buf: read trails the write by %0d words", chk_wr_words - chk_rd_words);
+
+  initial begin
+    chk_trail_min = RingWords;
+    chk_trail_max = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && buf_go && rxa_info_valid) begin
+      if (chk_wr_words - chk_rd_words < chk_trail_min) chk_trail_min = chk_wr_words - chk_rd_words;
+      if (chk_wr_words - chk_rd_words > chk_trail_max) chk_trail_max = chk_wr_words - chk_rd_words;
+    end
+  end
+
+  final begin
+    if (chk_trail_max > 0)
+      $display(
+          "cgf_buf_chk: read trailed write by %0d to %0d words in cycles with both",
+          chk_trail_min,
+          chk_trail_max
+      );
+  end
+
+  // Flip groups
+  a_flip_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) itr_flip_valid |-> itr_flip_slot < CGF_SLOTS)
+  else $error("cgf_buf: flip group for slot 3");
+
+  a_blk_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itr_blk_start || itr_blk_done |->
+      itr_blk_slot < CGF_SLOTS && !(itr_blk_start && itr_blk_done))
+  else $error("cgf_buf: bad block start or done");
+
+  a_info_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rxa_info_valid |-> rxa_info_slot < CGF_SLOTS)
+  else $error("cgf_buf: info word for slot 3");
+
+  a_pair_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !buf_upd_lonely)
+  else $error("cgf_buf: odd flip group without its even partner");
+
+  // One read and one write per bank in every two cycles
+  a_pair_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_upd |=> !buf_upd)
+  else $error("cgf_buf: bitmap pair updates in consecutive cycles");
+
+  // A fetch meets an update only when the readout cut a running decode
+  bit [CGF_SLOTS-1:0] chk_cut;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cut <= '0;
+    end else begin
+      for (int s = 0; s < CGF_SLOTS; s++) begin
+        if (itr_blk_start && itr_blk_slot == s) chk_cut[s] <= 1'b0;
+        else if (buf_rd_start && buf_rd_slot == s && buf_blk_live[s] && !buf_blk_done[s])
+          chk_cut[s] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < CGF_SLOTS; s++) begin : g_slot
+    a_port_single :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        {buf_fetch[s], buf_bm_upd_rd[s], buf_bm_upd_wr[s]}
+    ) <= 1)
+    else $error("cgf_buf: bitmap %0d banks got two accesses in one cycle", s);
+
+    a_drop_cut :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_bm_drop[s] |-> chk_cut[s])
+    else $error("cgf_buf: bitmap %0d dropped an update outside a cut", s);
+
+    c_fetch :
+    cover property (@(posedge clk) disable iff (!rst_n) buf_fetch[s]);
+
+    c_update :
+    cover property (@(posedge clk) disable iff (!rst_n) buf_bm_upd_wr[s]);
+  end
+
+endmodule
+
+bind cgf_buf cgf_buf_chk u_cgf_buf_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rxa_first     (rxa_first),
+    .rxa_info_valid(rxa_info_valid),
+    .rxa_info_slot (rxa_info_slot),
+    .itr_flip_valid(itr_flip_valid),
+    .itr_flip_slot (itr_flip_slot),
+    .itr_blk_start (itr_blk_start),
+    .itr_blk_done  (itr_blk_done),
+    .itr_blk_slot  (itr_blk_slot),
+    .buf_go        (buf_go),
+    .buf_upd       (buf_upd),
+    .buf_upd_lonely(buf_upd_lonely),
+    .buf_fetch     (buf_fetch),
+    .buf_bm_upd_rd (buf_bm_upd_rd),
+    .buf_bm_upd_wr (buf_bm_upd_wr),
+    .buf_bm_drop   (buf_bm_drop),
+    .buf_dly_wbank (u_delay.buf_dly_wbank_q),
+    .buf_dly_woff  (u_delay.buf_dly_woff_q),
+    .buf_dly_rbank (u_delay.buf_dly_rbank_q),
+    .buf_dly_roff  (u_delay.buf_dly_roff_q),
+    .buf_blk_live  (u_readout.buf_ro_live_q),
+    .buf_blk_done  (u_readout.buf_ro_done_q),
+    .buf_rd_start  (buf_rd_start),
+    .buf_rd_slot   (buf_rd_slot),
+    .buf_out_valid (buf_out_valid),
+    .buf_out_sof   (buf_out_sof),
+    .buf_out_err   (buf_out_err),
+    .buf_out_oof   (buf_out_oof)
+);

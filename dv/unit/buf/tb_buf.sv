@@ -1,0 +1,710 @@
+// Unit testbench for cgf_buf
+module tb_buf;
+
+  `include "cgf_frame.vh"
+  `include "cgf_code.vh"
+  `include "cgf_sched.vh"
+
+  localparam int Delay = CGF_D_RX - CGF_RXA_LAT;
+  localparam int InfoWords = CGF_BLK_INFO_WORDS;
+  localparam int LastInputLine = 11 * CGF_FRAME_WORDS + 252;
+  localparam int RdStartLead = 7;
+  localparam int SlipLine = CGF_FRAME_WORDS - 60;
+  localparam int GridBits = CGF_GRID;
+  localparam int MapBits = CGF_NSOLV * CGF_GRID;
+
+  // Clock, reset and DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic rxa_first = 1'b0;
+  logic rxa_info_valid = 1'b0;
+  logic [CGF_WORD-1:0] rxa_info_data = '0;
+  logic [CGF_IWW-1:0] rxa_info_index = '0;
+  logic [1:0] rxa_info_slot = '0;
+  logic rxa_info_sof = 1'b0;
+  logic rxa_info_sync = 1'b0;
+  logic itr_flip_valid = 1'b0;
+  logic itr_flip_col = 1'b0;
+  logic itr_flip_first = 1'b0;
+  logic [CGF_GW-1:0] itr_flip_group = '0;
+  logic [1:0] itr_flip_slot = '0;
+  logic [MapBits-1:0] itr_flip_map = '0;
+  logic itr_blk_start = 1'b0;
+  logic itr_blk_done = 1'b0;
+  logic [1:0] itr_blk_slot = '0;
+  logic itr_blk_decoded = 1'b0;
+  logic itr_blk_uncorr = 1'b0;
+  logic buf_rd_start;
+  logic [1:0] buf_rd_slot;
+  logic buf_out_valid;
+  logic [CGF_WORD-1:0] buf_out_data;
+  logic buf_out_sof;
+  logic buf_out_err;
+  logic buf_out_oof;
+
+  cgf_buf dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rxa_first      (rxa_first),
+      .rxa_info_valid (rxa_info_valid),
+      .rxa_info_data  (rxa_info_data),
+      .rxa_info_index (rxa_info_index),
+      .rxa_info_slot  (rxa_info_slot),
+      .rxa_info_sof   (rxa_info_sof),
+      .rxa_info_sync  (rxa_info_sync),
+      .itr_flip_valid (itr_flip_valid),
+      .itr_flip_col   (itr_flip_col),
+      .itr_flip_first (itr_flip_first),
+      .itr_flip_group (itr_flip_group),
+      .itr_flip_slot  (itr_flip_slot),
+      .itr_flip_map   (itr_flip_map),
+      .itr_blk_start  (itr_blk_start),
+      .itr_blk_done   (itr_blk_done),
+      .itr_blk_slot   (itr_blk_slot),
+      .itr_blk_decoded(itr_blk_decoded),
+      .itr_blk_uncorr (itr_blk_uncorr),
+      .buf_rd_start   (buf_rd_start),
+      .buf_rd_slot    (buf_rd_slot),
+      .buf_out_valid  (buf_out_valid),
+      .buf_out_data   (buf_out_data),
+      .buf_out_sof    (buf_out_sof),
+      .buf_out_err    (buf_out_err),
+      .buf_out_oof    (buf_out_oof)
+  );
+
+  // Random RAM contents at time 0. The loop bounds are variables to keep the loops rolled.
+  bit fill_go = 1'b0;
+  int fill_words = 0;
+  int fill_chunks = 0;
+  int fill_entries = 0;
+  int fill_ring = 0;
+
+  for (genvar s = 0; s < CGF_SLOTS; s++) begin : g_fill_bitmap
+    for (genvar b = 0; b < CGF_NTILE; b++) begin : g_bank
+      initial begin
+        wait (fill_go);
+        for (int a = 0; a < fill_words; a++)
+        for (int w = 0; w < fill_chunks; w++)
+        dut.g_bitmap[s].u_bitmap.g_bank[b].u_ram.mem[a][w*32+:32] = $urandom;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 3; b++) begin : g_fill_delay
+    initial begin
+      logic [2*CGF_WORD-1:0] entry;
+      wait (fill_go);
+      for (int a = 0; a < fill_entries; a++) begin
+        for (int w = 0; w < 2 * CGF_WORD; w += 32) entry[w+:32] = $urandom;
+        dut.u_delay.g_bank[b].u_ram.mem[a] = entry;
+      end
+    end
+  end
+
+  initial begin
+    wait (fill_go);
+    for (int a = 0; a < fill_ring; a++) dut.u_pace.u_ring.mem[a] = {$urandom, $urandom};
+  end
+
+  // Reference model state
+  class blk_c;
+    int id;
+    int slot;
+    longint start_line;
+    bit ok;
+    int next_index;
+    bit complete;
+    bit started;
+    bit done;
+    bit decoded;
+    bit uncorr;
+    bit must_decode;
+    longint done_cyc;
+    bit [GridBits-1:0] bitmap[GridBits];
+    int flip_hp[$];
+    int flip_row[$];
+    int flip_col[$];
+  endclass
+
+  typedef struct {
+    longint first_cyc;
+    bit [CGF_WORD-1:0] data;
+    int index;
+    int slot;
+    int blk;
+    bit sof;
+    bit sync;
+    bit complete;
+  } word_t;
+
+  typedef enum int {
+    EvStart,
+    EvGroup,
+    EvDone
+  } ev_kind_e;
+
+  typedef struct {
+    longint cyc;
+    ev_kind_e kind;
+    int blk;
+    int hp;
+    int group;
+  } ev_t;
+
+  blk_c blks[int];
+  word_t words[$];
+  int open_words;
+  ev_t events[$];
+  longint next_free;
+
+  // Run settings
+  int seed;
+  int blocks_to_run;
+  string gearbox;
+  string run_name;
+  bit reset_test;
+  bit resync_test;
+  bit gb_valid[CGF_GB_PERIOD];
+
+  // Sequencer state
+  longint cyc;
+  int gb_phase;
+  int line;
+  int mfas;
+  int slot_count;
+  bit seq_sync;
+  int cur_blk;
+  int blk_ids;
+  int starts_seen;
+  longint line_count;
+  int tail_blk;
+  bit traffic_on;
+  bit slip_done;
+  bit decode_next;
+  int forced_words;
+
+  // Reset control
+  int reset_cycles_left;
+  longint reset_at;
+  bit reset_done;
+
+  // Results
+  int errors;
+  int firsts;
+  int outputs;
+  int applied_words;
+  int flipped_words;
+  int flipped_bits;
+  int err_words;
+  int oof_words;
+  int sof_words;
+  int decoded_blocks;
+  int straddled_words;
+  int lost_at_reset;
+  int rd_start_checks;
+  longint rd_starts[$];
+  int rd_start_slots[$];
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR tb_buf cycle %0d: %s", cyc, msg);
+  endtask
+
+  // Gearbox placement of the 119 empty cycles, fixed for the run
+  task automatic build_gearbox();
+    int gaps;
+    for (int t = 0; t < CGF_GB_PERIOD; t++) gb_valid[t] = 1'b0;
+    if (gearbox == "bunched") begin
+      for (int t = 0; t < CGF_GB_WORDS; t++) gb_valid[t] = 1'b1;
+    end else if (gearbox == "random") begin
+      for (int t = 0; t < CGF_GB_PERIOD; t++) gb_valid[t] = 1'b1;
+      gaps = 0;
+      while (gaps < CGF_GB_PERIOD - CGF_GB_WORDS) begin
+        int t = $urandom_range(CGF_GB_PERIOD - 1);
+        if (gb_valid[t]) begin
+          gb_valid[t] = 1'b0;
+          gaps++;
+        end
+      end
+    end else begin
+      for (int t = 0; t < CGF_GB_PERIOD; t++)
+      gb_valid[t] = ((t + 1) * CGF_GB_WORDS) / CGF_GB_PERIOD != (t * CGF_GB_WORDS) / CGF_GB_PERIOD;
+    end
+  endtask
+
+  function automatic blk_c new_block(int slot, bit ok);
+    blk_c b = new();
+    b.id = blk_ids++;
+    b.slot = slot;
+    b.start_line = line_count;
+    b.ok = ok;
+    b.next_index = 0;
+    blks[b.id] = b;
+    return b;
+  endfunction
+
+  // Restart the framing mid-block, out of frame until the next frame start
+  task automatic restart_sequencer();
+    blk_c b;
+    line = $urandom_range(CGF_FRAME_WORDS - 1);
+    mfas = 8 * $urandom_range(31) + 6;
+    slot_count = CGF_SLOTS - 1;
+    seq_sync = 1'b0;
+    b = new_block(slot_count, 1'b0);
+    cur_blk = b.id;
+    tail_blk = -1;
+  endtask
+
+  // Flips of one block: every half-pass gets its own set, some undoing earlier flips
+  task automatic make_flips(blk_c b);
+    for (int r = 0; r < GridBits; r++) b.bitmap[r] = '0;
+    for (int hp = 0; hp < CGF_HALF_PASSES; hp++) begin
+      int count = (hp == 0) ? $urandom_range(300, 100) : $urandom_range(60);
+      for (int i = 0; i < count; i++) begin
+        int r;
+        int c;
+        if (hp > 0 && b.flip_hp.size() > 0 && $urandom_range(3) == 0) begin
+          int j = $urandom_range(b.flip_hp.size() - 1);
+          r = b.flip_row[j];
+          c = b.flip_col[j];
+        end else begin
+          do begin
+            r = $urandom_range(CGF_ROWS - 1);
+            c = $urandom_range(CGF_COLS - 1);
+          end while (r == 0 && c < CGF_VZ);
+        end
+        b.flip_hp.push_back(hp);
+        b.flip_row.push_back(r);
+        b.flip_col.push_back(c);
+      end
+    end
+
+    // Row pass 1 always touches both sides of its split and the first and last info words
+    b.flip_hp.push_back(0);
+    b.flip_row.push_back(CGF_RP1_HIDDEN * CGF_NSOLV - 1 - $urandom_range(15));
+    b.flip_col.push_back($urandom_range(CGF_COLS - 1));
+    b.flip_hp.push_back(0);
+    b.flip_row.push_back(CGF_RP1_HIDDEN * CGF_NSOLV + $urandom_range(15));
+    b.flip_col.push_back($urandom_range(CGF_INFO_COLS - 1));
+    b.flip_hp.push_back(0);
+    b.flip_row.push_back(0);
+    b.flip_col.push_back(CGF_VZ + $urandom_range(511));
+    b.flip_hp.push_back(0);
+    b.flip_row.push_back(CGF_INFO_ROWS - 1);
+    b.flip_col.push_back(CGF_INFO_COLS - 1 - $urandom_range(100));
+
+    foreach (b.flip_hp[i]) b.bitmap[b.flip_row[i]][b.flip_col[i]] ^= 1'b1;
+  endtask
+
+  function automatic void push_event(longint at, ev_kind_e kind, int blk, int hp, int group);
+    ev_t e;
+    e.cyc = at;
+    e.kind = kind;
+    e.blk = blk;
+    e.hp = hp;
+    e.group = group;
+    events.push_back(e);
+    if (at >= next_free) next_free = at + 1;
+  endfunction
+
+  // Row pass 1 up to the split, issued once the block's information is in
+  task automatic schedule_hidden(blk_c b);
+    longint t = cyc + 30 + $urandom_range(40);
+    if (t < next_free + 1) t = next_free + 1;
+    make_flips(b);
+    for (int g = 0; g < CGF_RP1_HIDDEN; g++) begin
+      push_event(t, EvGroup, b.id, 0, g);
+      t += 1 + (($urandom_range(4) == 0) ? $urandom_range(3, 1) : 0);
+    end
+  endtask
+
+  // Start, tail of row pass 1, 13 half-passes and the result, from the last input word
+  task automatic schedule_decode(blk_c b);
+    longint t = cyc + 4;
+    longint pass_start;
+    int gaps;
+    if (t < next_free + 1) t = next_free + 1;
+    push_event(t, EvStart, b.id, 0, 0);
+    t += 2;
+    for (int g = CGF_RP1_HIDDEN; g < CGF_GROUPS; g++) push_event(t++, EvGroup, b.id, 0, g);
+    pass_start = t - (CGF_GROUPS - CGF_RP1_HIDDEN) + CGF_TAIL_CYCLES;
+    for (int hp = 1; hp < CGF_HALF_PASSES; hp++) begin
+      t = pass_start + (hp - 1) * CGF_HP_CYCLES;
+      gaps = 0;
+      for (int g = 0; g < CGF_GROUPS; g++) begin
+        push_event(t++, EvGroup, b.id, hp, g);
+        if (g[0] && gaps < 8 && $urandom_range(7) == 0) begin
+          t++;
+          gaps++;
+        end
+      end
+    end
+    push_event(pass_start + (CGF_HALF_PASSES - 1) * CGF_HP_CYCLES + 4, EvDone, b.id, 0, 0);
+    b.started = 1'b1;
+  endtask
+
+  // Drive one scheduler event
+  task automatic drive_event(ev_t e);
+    blk_c b = blks[e.blk];
+    case (e.kind)
+      EvStart: begin
+        itr_blk_start <= 1'b1;
+        itr_blk_slot  <= 2'(b.slot);
+      end
+      EvDone: begin
+        b.done = 1'b1;
+        b.decoded = b.started && (b.must_decode || $urandom_range(7) != 0);
+        b.uncorr = b.decoded && ($urandom_range(3) == 0);
+        b.done_cyc = cyc + 1;
+        if (b.decoded) decoded_blocks++;
+        itr_blk_done <= 1'b1;
+        itr_blk_slot <= 2'(b.slot);
+        itr_blk_decoded <= b.decoded;
+        itr_blk_uncorr <= b.uncorr;
+      end
+      default: begin
+        logic [MapBits-1:0] map = '0;
+        bit col = e.hp[0];
+        foreach (b.flip_hp[i]) begin
+          if (b.flip_hp[i] == e.hp) begin
+            int comp = col ? b.flip_col[i] : b.flip_row[i];
+            int pos = col ? b.flip_row[i] : b.flip_col[i];
+            if (comp / CGF_NSOLV == e.group) map[(comp%CGF_NSOLV)*GridBits+pos] ^= 1'b1;
+          end
+        end
+        itr_flip_valid <= 1'b1;
+        itr_flip_col   <= col;
+        itr_flip_first <= (e.hp == 0);
+        itr_flip_group <= CGF_GW'(e.group);
+        itr_flip_slot  <= 2'(b.slot);
+        itr_flip_map   <= map;
+      end
+    endcase
+  endtask
+
+  // One line word through the lane walk
+  task automatic line_word();
+    bit   got_first = 1'b0;
+    bit   got_done = 1'b0;
+    blk_c b;
+
+    if (line == 0 && mfas % CGF_BLK_FRAMES == 0) begin
+      slot_count = (slot_count + 1) % CGF_SLOTS;
+      b = new_block(slot_count, seq_sync);
+      b.must_decode = decode_next && seq_sync;
+      if (b.must_decode) decode_next = 1'b0;
+      cur_blk = b.id;
+      starts_seen++;
+    end
+
+    for (int j = 0; j < CGF_WLANES; j++) begin
+      int lane = line * CGF_WLANES + j;
+      int row_lane = lane % CGF_ROW_LANES;
+      if (row_lane < CGF_INFO_LANES) begin
+        int info_lane = (lane / CGF_ROW_LANES) * CGF_INFO_LANES + row_lane;
+        if (info_lane % CGF_WLANES == 0) begin
+          word_t w;
+          w.first_cyc = cyc + 1;
+          for (int k = 0; k < CGF_WORD; k += 32) w.data[k+:32] = $urandom;
+          w.index = (mfas % CGF_BLK_FRAMES) * CGF_FRAME_INFO_WORDS + info_lane / CGF_WLANES;
+          w.slot = slot_count;
+          w.blk = cur_blk;
+          w.sof = (info_lane == 0);
+          w.sync = seq_sync;
+          w.complete = 1'b0;
+          words.push_back(w);
+          open_words++;
+          got_first = 1'b1;
+        end
+        if (info_lane % CGF_WLANES == CGF_WLANES - 1) got_done = 1'b1;
+      end
+    end
+
+    if (got_first) begin
+      rxa_first <= 1'b1;
+      firsts++;
+    end
+    if (got_done) complete_word(1'b0);
+
+    line_count++;
+    line++;
+    if (line == CGF_FRAME_WORDS) begin
+      line = 0;
+      mfas = (mfas + 1) % 256;
+      seq_sync = 1'b1;
+    end
+
+    if (tail_blk >= 0 && blks[tail_blk].start_line + LastInputLine == line_count - 1) begin
+      schedule_decode(blks[tail_blk]);
+      tail_blk = -1;
+    end
+  endtask
+
+  // The oldest open word completes
+  task automatic complete_word(bit cut);
+    int   k = words.size() - open_words;
+    blk_c b;
+    if (open_words == 0) begin
+      fail("completion with no open word");
+      return;
+    end
+    if (cut) words[k].sync = 1'b0;
+    words[k].sync &= seq_sync;
+    words[k].complete = 1'b1;
+    open_words--;
+
+    rxa_info_valid <= 1'b1;
+    rxa_info_data  <= words[k].data;
+    rxa_info_index <= CGF_IWW'(words[k].index);
+    rxa_info_slot  <= 2'(words[k].slot);
+    rxa_info_sof   <= words[k].sof;
+    rxa_info_sync  <= words[k].sync;
+
+    b = blks[words[k].blk];
+    if (!words[k].sync || words[k].index != b.next_index) b.ok = 1'b0;
+    b.next_index = words[k].index + 1;
+    if (words[k].index == InfoWords - 1 && b.ok) begin
+      b.complete = 1'b1;
+      schedule_hidden(b);
+      tail_blk = b.id;
+    end
+  endtask
+
+  // Frame slip that starts the next block 60 line words early
+  task automatic slip();
+    if (open_words > 0) complete_word(1'b1);
+    if (tail_blk >= 0) begin
+      push_event(next_free + 1, EvDone, tail_blk, 0, 0);
+      tail_blk = -1;
+    end
+    line = 0;
+    mfas = (mfas / CGF_BLK_FRAMES + 1) * CGF_BLK_FRAMES % 256;
+    slip_done = 1'b1;
+    decode_next = 1'b1;
+    $display("tb_buf: frame slip at cycle %0d, next block starts 60 line words early", cyc);
+  endtask
+
+  // Expected output word
+  task automatic check_output();
+    word_t w;
+    bit [CGF_WORD-1:0] expect_data;
+    bit expect_err;
+    blk_c b;
+    if (words.size() == 0) begin
+      fail("output word with no input word");
+      return;
+    end
+    w = words.pop_front();
+    outputs++;
+    if (cyc != w.first_cyc + Delay)
+      fail($sformatf(
+           "word index %0d out after %0d cycles, expected %0d", w.index, cyc - w.first_cyc, Delay));
+    if (!w.complete) fail("word read out before it completed");
+
+    expect_data = w.data;
+    expect_err = 1'b1;
+    b = blks.exists(w.blk) ? blks[w.blk] : null;
+    if (b != null && b.started && b.done && b.decoded && w.sync) begin
+      bit [CGF_WORD-1:0] mask = '0;
+      int first_row = (CGF_WORD * w.index + CGF_VZ) / CGF_INFO_COLS;
+      int last_row = (CGF_WORD * w.index + CGF_WORD - 1 + CGF_VZ) / CGF_INFO_COLS;
+      if (b.done_cyc + RdStartLead > w.first_cyc + Delay)
+        fail($sformatf("testbench decode of block %0d ended after its readout", b.id));
+      for (int k = 0; k < CGF_WORD; k++) begin
+        int p = CGF_WORD * w.index + k + CGF_VZ;
+        mask[CGF_WORD-1-k] = b.bitmap[p/CGF_INFO_COLS][p%CGF_INFO_COLS];
+      end
+      expect_data ^= mask;
+      expect_err = b.uncorr;
+      applied_words++;
+      if (mask != '0 && b.must_decode) forced_words++;
+      if (mask != '0) begin
+        flipped_words++;
+        flipped_bits += $countones(mask);
+      end
+      if (first_row != last_row) straddled_words++;
+    end
+
+    if (buf_out_data !== expect_data)
+      fail($sformatf(
+           "block %0d word %0d data differs in %0d bits",
+           w.blk,
+           w.index,
+           $countones(
+               buf_out_data ^ expect_data
+           )
+           ));
+    if (buf_out_err !== expect_err)
+      fail($sformatf("word %0d err %0b, expected %0b", w.index, buf_out_err, expect_err));
+    if (buf_out_oof !== !w.sync)
+      fail($sformatf("word %0d oof %0b, expected %0b", w.index, buf_out_oof, !w.sync));
+    if (buf_out_sof !== w.sof)
+      fail($sformatf("word %0d sof %0b, expected %0b", w.index, buf_out_sof, w.sof));
+    if (w.sync && w.index == 0) begin
+      if (rd_starts.size() == 0 || rd_starts[0] != cyc - RdStartLead || rd_start_slots[0] != w.slot)
+        fail($sformatf(
+             "no buf_rd_start for slot %0d %0d cycles before its first word", w.slot, RdStartLead));
+      else rd_start_checks++;
+      if (rd_starts.size() > 0 && rd_starts[0] <= cyc - RdStartLead) begin
+        void'(rd_starts.pop_front());
+        void'(rd_start_slots.pop_front());
+      end
+    end
+    if (rd_starts.size() > 0 && rd_starts[0] < cyc - RdStartLead)
+      fail("buf_rd_start with no block start");
+    if (buf_out_err) err_words++;
+    if (buf_out_oof) oof_words++;
+    if (buf_out_sof) sof_words++;
+
+    // Reset in the middle of a decoded slot 0 readout, once
+    if (reset_test && !reset_done && reset_at < 0 && b != null && b.decoded && b.slot == 0 &&
+        w.index == 0 &&
+        b.id > 2)
+      reset_at = cyc + 300;
+  endtask
+
+  // Main loop
+  longint watchdog;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("blocks=%d", blocks_to_run)) blocks_to_run = 5;
+    if (!$value$plusargs("gearbox=%s", gearbox)) gearbox = "spread";
+    reset_test  = $test$plusargs("reset");
+    resync_test = $test$plusargs("resync");
+    void'($urandom(seed));
+    fill_words = CGF_NTILE;
+    fill_chunks = CGF_TILE * CGF_TILE / 32;
+    fill_entries = InfoWords;
+    fill_ring = $size(dut.u_pace.u_ring.mem);
+    fill_go = 1'b1;
+    build_gearbox();
+    run_name = gearbox;
+    if (reset_test) run_name = {run_name, " reset"};
+    if (resync_test) run_name = {run_name, " resync"};
+    $display("tb_buf: seed %0d, %s, %0d blocks", seed, run_name, blocks_to_run);
+
+    cyc = 0;
+    gb_phase = $urandom_range(CGF_GB_PERIOD - 1);
+    blk_ids = 0;
+    next_free = 0;
+    reset_at = -1;
+    traffic_on = 1'b1;
+    watchdog = longint'(blocks_to_run + 4) * CGF_BLK_FRAMES * CGF_GB_PERIOD;
+    if (reset_test) watchdog *= 2;
+    watchdog += 3 * Delay;
+    restart_sequencer();
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+
+    forever begin
+      rxa_first <= 1'b0;
+      rxa_info_valid <= 1'b0;
+      itr_flip_valid <= 1'b0;
+      itr_blk_start <= 1'b0;
+      itr_blk_done <= 1'b0;
+
+      // Line side, also in the first cycle after a reset
+      if (reset_cycles_left == 0 && traffic_on && gb_valid[gb_phase]) begin
+        if (resync_test && !slip_done && starts_seen == 3 && mfas % CGF_BLK_FRAMES == 7 &&
+            line == SlipLine)
+          slip();
+        else line_word();
+      end
+      gb_phase = (gb_phase + 1) % CGF_GB_PERIOD;
+
+      // Scheduler
+      while (events.size() > 0 && events[0].cyc <= cyc) begin
+        ev_t e;
+        e = events.pop_front();
+        if (e.cyc < cyc) fail("scheduler event late");
+        drive_event(e);
+        if (events.size() > 0 && events[0].cyc == e.cyc) fail("two scheduler events in one cycle");
+      end
+
+      @(posedge clk);
+      cyc++;
+
+      // Output side, values from the cycle before this edge
+      if (buf_rd_start) begin
+        rd_starts.push_back(cyc);
+        rd_start_slots.push_back(buf_rd_slot);
+      end
+      if (buf_out_valid) check_output();
+      if (words.size() > 0 && words[0].first_cyc + Delay < cyc && reset_cycles_left == 0 && rst_n)
+        fail($sformatf("word index %0d never came out", words[0].index));
+
+      // Reset handling
+      if (reset_cycles_left > 0) begin
+        reset_cycles_left--;
+        if (reset_cycles_left == 0) begin
+          rst_n <= 1'b1;
+          restart_sequencer();
+          decode_next = 1'b1;
+          starts_seen = 0;
+        end
+      end else if (reset_at >= 0 && cyc == reset_at) begin
+        $display("tb_buf: reset at cycle %0d during a readout", cyc);
+        rst_n <= 1'b0;
+        reset_cycles_left = 6;
+        reset_done = 1'b1;
+        reset_at = -1;
+        lost_at_reset += words.size();
+        words.delete();
+        rd_starts.delete();
+        rd_start_slots.delete();
+        open_words = 0;
+        events.delete();
+        next_free = 0;
+        blks.delete();
+      end
+
+      // Stop the line after the last block's decode has its last input word
+      if (traffic_on && starts_seen > blocks_to_run && mfas % CGF_BLK_FRAMES == 5 &&
+          line == 0) begin
+        traffic_on = 1'b0;
+        if (open_words != 0) fail("traffic stopped inside a word");
+      end
+      if (!traffic_on && words.size() == 0 && events.size() == 0) break;
+      if (cyc > watchdog) begin
+        $display("FAIL tb_buf: watchdog at cycle %0d", cyc);
+        $fatal(1);
+      end
+    end
+
+    repeat (20) @(posedge clk);
+    if (buf_out_valid) fail("output after the last word");
+
+    // The run must have exercised what it claims
+    if (decoded_blocks < 2) fail($sformatf("only %0d decoded blocks", decoded_blocks));
+    if (flipped_words < 100) fail($sformatf("only %0d words carried flips", flipped_words));
+    if (straddled_words < 100) fail("too few corrected words across two rows");
+    if (err_words == outputs) fail("no corrected word");
+    if (oof_words == 0) fail("no out-of-frame word");
+    if (reset_test && !reset_done) fail("reset scenario never ran");
+    if (resync_test && !slip_done) fail("resync scenario never ran");
+    if ((reset_test || resync_test) && forced_words == 0)
+      fail("no corrected block after the reset or slip");
+    if (rd_starts.size() != 0) fail("buf_rd_start with no block start read out");
+    if (outputs != firsts - lost_at_reset)
+      fail($sformatf("%0d words out for %0d in", outputs, firsts));
+
+    $display(
+        "tb_buf: %0d words in, %0d out, %0d corrected by a decoded block (%0d words, %0d bits)",
+        firsts, outputs, applied_words, flipped_words, flipped_bits);
+    $display("tb_buf: %0d decoded blocks, %0d err, %0d oof, %0d sof, %0d block starts, %0d cycles",
+             decoded_blocks, err_words, oof_words, sof_words, rd_start_checks, cyc);
+    if (errors == 0) begin
+      $display("PASS tb_buf %s seed %0d", run_name, seed);
+      $finish;
+    end else begin
+      $display("FAIL tb_buf %s seed %0d: %0d errors", run_name, seed, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

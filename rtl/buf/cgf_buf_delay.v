@@ -1,0 +1,187 @@
+// Data delay buffer: 5,736 info words in three banks of 1,912, each bank its own RAM. Words
+// are written in completion order at a free-running pointer and read back in the same order,
+// one per buf_dly_go pulse, so the read trails the write by more than a bank. Each word keeps
+// its tags and the ring address where its run of consecutive words started, which later tells
+// a word of the decoded block from a stale one in the same slot.
+module cgf_buf_delay (
+    clk,
+    rst_n,
+    buf_dly_wr,
+    buf_dly_wr_data,
+    buf_dly_wr_index,
+    buf_dly_wr_slot,
+    buf_dly_wr_sof,
+    buf_dly_wr_sync,
+    buf_dly_wr_base,
+    buf_dly_go,
+    buf_dly_rd_valid_q,
+    buf_dly_rd_data_q,
+    buf_dly_rd_index_q,
+    buf_dly_rd_slot_q,
+    buf_dly_rd_base_q,
+    buf_dly_rd_sof_q,
+    buf_dly_rd_sync_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cgf_frame.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOT_W = 2;
+  localparam integer BANK_W = 2;
+  localparam integer OFF_W = CGF_IWW;
+  localparam integer BASE_W = BANK_W + OFF_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire buf_dly_wr;
+  input wire [CGF_WORD-1:0] buf_dly_wr_data;
+  input wire [CGF_IWW-1:0] buf_dly_wr_index;
+  input wire [SLOT_W-1:0] buf_dly_wr_slot;
+  input wire buf_dly_wr_sof;
+  input wire buf_dly_wr_sync;
+  output wire [BASE_W-1:0] buf_dly_wr_base;
+  input wire buf_dly_go;
+  output reg buf_dly_rd_valid_q;
+  output reg [CGF_WORD-1:0] buf_dly_rd_data_q;
+  output reg [CGF_IWW-1:0] buf_dly_rd_index_q;
+  output reg [SLOT_W-1:0] buf_dly_rd_slot_q;
+  output reg [BASE_W-1:0] buf_dly_rd_base_q;
+  output reg buf_dly_rd_sof_q;
+  output reg buf_dly_rd_sync_q;
+
+  localparam integer BANKS = 3;
+  localparam [OFF_W-1:0] OFF_LAST = CGF_BLK_INFO_WORDS[OFF_W-1:0] - 1'b1;
+  localparam [BANK_W-1:0] BANK_LAST = BANKS[BANK_W-1:0] - 1'b1;
+
+  // Entry fields
+  localparam integer ENT_DATA = 0;
+  localparam integer ENT_INDEX = ENT_DATA + CGF_WORD;
+  localparam integer ENT_SLOT = ENT_INDEX + CGF_IWW;
+  localparam integer ENT_BASE = ENT_SLOT + SLOT_W;
+  localparam integer ENT_SOF = ENT_BASE + BASE_W;
+  localparam integer ENT_SYNC = ENT_SOF + 1;
+  localparam integer ENT_W = ENT_SYNC + 1;
+
+  // Pointers
+  reg [BANK_W-1:0] buf_dly_wbank_q;
+  reg [ OFF_W-1:0] buf_dly_woff_q;
+  reg [BANK_W-1:0] buf_dly_rbank_q;
+  reg [ OFF_W-1:0] buf_dly_roff_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_dly_wbank_q <= {BANK_W{1'b0}};
+      buf_dly_woff_q  <= {OFF_W{1'b0}};
+      buf_dly_rbank_q <= {BANK_W{1'b0}};
+      buf_dly_roff_q  <= {OFF_W{1'b0}};
+    end else begin
+      if (buf_dly_wr) begin
+        if (buf_dly_woff_q == OFF_LAST) begin
+          buf_dly_woff_q <= {OFF_W{1'b0}};
+          buf_dly_wbank_q <= (buf_dly_wbank_q == BANK_LAST) ? {BANK_W{1'b0}} :
+              buf_dly_wbank_q + 1'b1;
+        end else begin
+          buf_dly_woff_q <= buf_dly_woff_q + 1'b1;
+        end
+      end
+
+      if (buf_dly_go) begin
+        if (buf_dly_roff_q == OFF_LAST) begin
+          buf_dly_roff_q <= {OFF_W{1'b0}};
+          buf_dly_rbank_q <= (buf_dly_rbank_q == BANK_LAST) ? {BANK_W{1'b0}} :
+              buf_dly_rbank_q + 1'b1;
+        end else begin
+          buf_dly_roff_q <= buf_dly_roff_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Run tracking
+  reg buf_dly_prev_valid_q;
+  reg [SLOT_W-1:0] buf_dly_prev_slot_q;
+  reg [CGF_IWW-1:0] buf_dly_prev_index_q;
+  reg [BASE_W-1:0] buf_dly_prev_base_q;
+
+  wire buf_dly_continues = buf_dly_prev_valid_q && (buf_dly_wr_slot == buf_dly_prev_slot_q) &&
+      (buf_dly_wr_index != {CGF_IWW{1'b0}}) && (buf_dly_wr_index == buf_dly_prev_index_q + 1'b1);
+
+  assign buf_dly_wr_base = buf_dly_continues ? buf_dly_prev_base_q :
+      {buf_dly_wbank_q, buf_dly_woff_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_dly_prev_valid_q <= 1'b0;
+      buf_dly_prev_slot_q  <= {SLOT_W{1'b0}};
+      buf_dly_prev_index_q <= {CGF_IWW{1'b0}};
+      buf_dly_prev_base_q  <= {BASE_W{1'b0}};
+    end else if (buf_dly_wr) begin
+      buf_dly_prev_valid_q <= 1'b1;
+      buf_dly_prev_slot_q  <= buf_dly_wr_slot;
+      buf_dly_prev_index_q <= buf_dly_wr_index;
+      buf_dly_prev_base_q  <= buf_dly_wr_base;
+    end
+  end
+
+  // Banks
+  wire [ENT_W-1:0] buf_dly_wentry = {
+    buf_dly_wr_sync,
+    buf_dly_wr_sof,
+    buf_dly_wr_base,
+    buf_dly_wr_slot,
+    buf_dly_wr_index,
+    buf_dly_wr_data
+  };
+  wire [ENT_W-1:0] buf_dly_rentry[0:BANKS-1];
+
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire buf_dly_bank_wr = buf_dly_wr && (buf_dly_wbank_q == b);
+      wire buf_dly_bank_rd = buf_dly_go && (buf_dly_rbank_q == b);
+
+      cgf_ram_1p #(
+          .DEPTH(CGF_BLK_INFO_WORDS),
+          .WIDTH(ENT_W)
+      ) u_ram (
+          .clk      (clk),
+          .ram_en   (buf_dly_bank_wr || buf_dly_bank_rd),
+          .ram_we   (buf_dly_bank_wr),
+          .ram_addr (buf_dly_bank_wr ? buf_dly_woff_q : buf_dly_roff_q),
+          .ram_wdata(buf_dly_wentry),
+          .ram_rdata(buf_dly_rentry[b])
+      );
+    end
+  endgenerate
+
+  // Read data select
+  reg              buf_dly_rd_s1;
+  reg [BANK_W-1:0] buf_dly_rbank_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_dly_rd_s1 <= 1'b0;
+      buf_dly_rbank_s1 <= {BANK_W{1'b0}};
+      buf_dly_rd_valid_q <= 1'b0;
+    end else begin
+      buf_dly_rd_s1 <= buf_dly_go;
+      if (buf_dly_go) buf_dly_rbank_s1 <= buf_dly_rbank_q;
+      buf_dly_rd_valid_q <= buf_dly_rd_s1;
+    end
+  end
+
+  wire [ENT_W-1:0] buf_dly_rentry_s1 = buf_dly_rentry[buf_dly_rbank_s1];
+
+  always @(posedge clk) begin
+    if (buf_dly_rd_s1) begin
+      buf_dly_rd_data_q  <= buf_dly_rentry_s1[ENT_DATA+:CGF_WORD];
+      buf_dly_rd_index_q <= buf_dly_rentry_s1[ENT_INDEX+:CGF_IWW];
+      buf_dly_rd_slot_q  <= buf_dly_rentry_s1[ENT_SLOT+:SLOT_W];
+      buf_dly_rd_base_q  <= buf_dly_rentry_s1[ENT_BASE+:BASE_W];
+      buf_dly_rd_sof_q   <= buf_dly_rentry_s1[ENT_SOF];
+      buf_dly_rd_sync_q  <= buf_dly_rentry_s1[ENT_SYNC];
+    end
+  end
+
+endmodule

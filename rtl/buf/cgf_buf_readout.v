@@ -1,0 +1,384 @@
+// Readout of the block buffer. Info word i holds information bits 512i to 512i+511, bit q at
+// row (q+154)/993 and column (q+154) mod 993, so a word covers one or two array rows. We
+// fetch each new row from the slot bitmap once, keep the last two rows in column order and
+// cut the word's mask out with a funnel shift. The mask is applied only to words of the run
+// that the scheduler started in that slot and reported decoded.
+module cgf_buf_readout (
+    clk,
+    rst_n,
+    buf_ro_in_valid,
+    buf_ro_in_data,
+    buf_ro_in_index,
+    buf_ro_in_slot,
+    buf_ro_in_base,
+    buf_ro_in_sof,
+    buf_ro_in_sync,
+    buf_ro_last_base,
+    itr_blk_start,
+    itr_blk_done,
+    itr_blk_slot,
+    itr_blk_decoded,
+    itr_blk_uncorr,
+    buf_ro_fetch,
+    buf_ro_fetch_tile,
+    buf_ro_fetch_line,
+    buf_ro_rows,
+    buf_rd_start,
+    buf_rd_slot,
+    buf_out_valid,
+    buf_out_data,
+    buf_out_sof,
+    buf_out_err,
+    buf_out_oof
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cgf_frame.vh"
+  `include "cgf_code.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOT_W = 2;
+  localparam [SLOT_W-1:0] NO_SLOT = 2'd3;
+  localparam integer BASE_W = 2 + CGF_IWW;
+  localparam integer TILE_W = $clog2(CGF_NTILE);
+  localparam integer LINE_W = $clog2(CGF_TILE);
+  localparam integer COL_W = CGF_RW;
+  localparam integer ROW_W = CGF_RW + 1;
+
+  // Row of a word's first bit, (512i + 154) / 993, as (i * RECIP + RECIP_BIAS) >> RECIP_SHIFT.
+  // These constants are exact for every 11-bit index.
+  localparam integer RECIP_SHIFT = 16;
+  localparam integer RECIP = (CGF_WORD * (1 << RECIP_SHIFT) + CGF_INFO_COLS - 1) / CGF_INFO_COLS;
+  localparam integer RECIP_BIAS = CGF_VZ * (1 << RECIP_SHIFT) / CGF_INFO_COLS;
+  localparam integer PROD_W = CGF_IWW + RECIP_SHIFT;
+  localparam [PROD_W-1:0] RECIP_MUL = RECIP[PROD_W-1:0];
+  localparam [PROD_W-1:0] RECIP_ADD = RECIP_BIAS[PROD_W-1:0];
+
+  localparam integer LAST_SINGLE = CGF_INFO_COLS - CGF_WORD;
+  localparam integer LAST_WORD = CGF_BLK_INFO_WORDS - 1;
+  localparam [COL_W-1:0] LAST_SINGLE_COL = LAST_SINGLE[COL_W-1:0];
+  localparam [CGF_IWW-1:0] LAST_INDEX = LAST_WORD[CGF_IWW-1:0];
+  localparam [COL_W-1:0] INFO_COLS = CGF_INFO_COLS[COL_W-1:0];
+  localparam [COL_W-1:0] COL_VZ = CGF_VZ[COL_W-1:0];
+  localparam integer WORD_SHIFT = $clog2(CGF_WORD);
+  localparam integer FUNNEL_W = 2 * CGF_GRID;
+  localparam integer COARSE_W = CGF_WORD + CGF_TILE - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire buf_ro_in_valid;
+  input wire [CGF_WORD-1:0] buf_ro_in_data;
+  input wire [CGF_IWW-1:0] buf_ro_in_index;
+  input wire [SLOT_W-1:0] buf_ro_in_slot;
+  input wire [BASE_W-1:0] buf_ro_in_base;
+  input wire buf_ro_in_sof;
+  input wire buf_ro_in_sync;
+  input wire [CGF_SLOTS*BASE_W-1:0] buf_ro_last_base;
+  input wire itr_blk_start;
+  input wire itr_blk_done;
+  input wire [SLOT_W-1:0] itr_blk_slot;
+  input wire itr_blk_decoded;
+  input wire itr_blk_uncorr;
+  output wire [CGF_SLOTS-1:0] buf_ro_fetch;
+  output wire [TILE_W-1:0] buf_ro_fetch_tile;
+  output wire [LINE_W-1:0] buf_ro_fetch_line;
+  input wire [CGF_SLOTS*CGF_GRID-1:0] buf_ro_rows;
+  output reg buf_rd_start;
+  output reg [SLOT_W-1:0] buf_rd_slot;
+  output reg buf_out_valid;
+  output reg [CGF_WORD-1:0] buf_out_data;
+  output reg buf_out_sof;
+  output reg buf_out_err;
+  output reg buf_out_oof;
+
+  // Word tags down the pipeline
+  reg [9:3] buf_ro_valid_s;
+  reg [CGF_WORD-1:0] buf_ro_data_s3;
+  reg [CGF_WORD-1:0] buf_ro_data_s4;
+  reg [CGF_WORD-1:0] buf_ro_data_s5;
+  reg [CGF_WORD-1:0] buf_ro_data_s6;
+  reg [CGF_WORD-1:0] buf_ro_data_s7;
+  reg [CGF_WORD-1:0] buf_ro_data_s8;
+  reg [CGF_WORD-1:0] buf_ro_data_s9;
+  reg [SLOT_W-1:0] buf_ro_slot_s3;
+  reg [SLOT_W-1:0] buf_ro_slot_s4;
+  reg [SLOT_W-1:0] buf_ro_slot_s5;
+  reg [SLOT_W-1:0] buf_ro_slot_s6;
+  reg [SLOT_W-1:0] buf_ro_slot_s7;
+  reg [SLOT_W-1:0] buf_ro_slot_s8;
+  reg [SLOT_W-1:0] buf_ro_slot_s9;
+  reg [BASE_W-1:0] buf_ro_base_s3;
+  reg [BASE_W-1:0] buf_ro_base_s4;
+  reg [BASE_W-1:0] buf_ro_base_s5;
+  reg [BASE_W-1:0] buf_ro_base_s6;
+  reg [BASE_W-1:0] buf_ro_base_s7;
+  reg [BASE_W-1:0] buf_ro_base_s8;
+  reg [BASE_W-1:0] buf_ro_base_s9;
+  reg [CGF_IWW-1:0] buf_ro_index_s3;
+  reg [CGF_IWW-1:0] buf_ro_index_s4;
+  reg [CGF_IWW-1:0] buf_ro_index_s5;
+  reg [CGF_IWW-1:0] buf_ro_index_s6;
+  reg [CGF_IWW-1:0] buf_ro_index_s7;
+  reg [CGF_IWW-1:0] buf_ro_index_s8;
+  reg [CGF_IWW-1:0] buf_ro_index_s9;
+  reg [9:3] buf_ro_sof_s;
+  reg [9:3] buf_ro_sync_s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ro_valid_s <= 7'd0;
+    end else begin
+      buf_ro_valid_s <= {buf_ro_valid_s[8:3], buf_ro_in_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    buf_ro_data_s3  <= buf_ro_in_data;
+    buf_ro_data_s4  <= buf_ro_data_s3;
+    buf_ro_data_s5  <= buf_ro_data_s4;
+    buf_ro_data_s6  <= buf_ro_data_s5;
+    buf_ro_data_s7  <= buf_ro_data_s6;
+    buf_ro_data_s8  <= buf_ro_data_s7;
+    buf_ro_data_s9  <= buf_ro_data_s8;
+    buf_ro_slot_s3  <= buf_ro_in_slot;
+    buf_ro_slot_s4  <= buf_ro_slot_s3;
+    buf_ro_slot_s5  <= buf_ro_slot_s4;
+    buf_ro_slot_s6  <= buf_ro_slot_s5;
+    buf_ro_slot_s7  <= buf_ro_slot_s6;
+    buf_ro_slot_s8  <= buf_ro_slot_s7;
+    buf_ro_slot_s9  <= buf_ro_slot_s8;
+    buf_ro_base_s3  <= buf_ro_in_base;
+    buf_ro_base_s4  <= buf_ro_base_s3;
+    buf_ro_base_s5  <= buf_ro_base_s4;
+    buf_ro_base_s6  <= buf_ro_base_s5;
+    buf_ro_base_s7  <= buf_ro_base_s6;
+    buf_ro_base_s8  <= buf_ro_base_s7;
+    buf_ro_base_s9  <= buf_ro_base_s8;
+    buf_ro_index_s3 <= buf_ro_in_index;
+    buf_ro_index_s4 <= buf_ro_index_s3;
+    buf_ro_index_s5 <= buf_ro_index_s4;
+    buf_ro_index_s6 <= buf_ro_index_s5;
+    buf_ro_index_s7 <= buf_ro_index_s6;
+    buf_ro_index_s8 <= buf_ro_index_s7;
+    buf_ro_index_s9 <= buf_ro_index_s8;
+    buf_ro_sof_s    <= {buf_ro_sof_s[8:3], buf_ro_in_sof};
+    buf_ro_sync_s   <= {buf_ro_sync_s[8:3], buf_ro_in_sync};
+  end
+
+  // Block readout start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rd_start <= 1'b0;
+      buf_rd_slot  <= {SLOT_W{1'b0}};
+    end else begin
+      buf_rd_start <= buf_ro_in_valid && buf_ro_in_sync && (buf_ro_in_index == {CGF_IWW{1'b0}});
+      buf_rd_slot  <= buf_ro_in_slot;
+    end
+  end
+
+  // Row and column of the first bit
+  reg [ROW_W-1:0] buf_ro_row0_s3;
+  reg [COL_W-1:0] buf_ro_pos_s3;
+  reg [ROW_W-1:0] buf_ro_row0_s4;
+  reg [COL_W-1:0] buf_ro_col0_s4;
+
+  // The fraction bits of the product are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] buf_ro_index_wide = {{(PROD_W - CGF_IWW) {1'b0}}, buf_ro_in_index};
+  wire [PROD_W-1:0] buf_ro_prod = buf_ro_index_wide * RECIP_MUL + RECIP_ADD;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The column is below 993, so 512i + 154 - 993 * row can be taken modulo 1024
+  wire [COL_W-1:0] buf_ro_pos =
+      {buf_ro_in_index[COL_W-WORD_SHIFT-1:0], {WORD_SHIFT{1'b0}}} + COL_VZ;
+  wire [COL_W-1:0] buf_ro_col0 = buf_ro_pos_s3 - buf_ro_row0_s3[COL_W-1:0] * INFO_COLS;
+
+  always @(posedge clk) begin
+    buf_ro_row0_s3 <= buf_ro_prod[RECIP_SHIFT+:ROW_W];
+    buf_ro_pos_s3  <= buf_ro_pos;
+    buf_ro_row0_s4 <= buf_ro_row0_s3;
+    buf_ro_col0_s4 <= buf_ro_col0;
+  end
+
+  // Row fetch, once per new last row of a run
+  reg buf_ro_cur_q;
+  reg [SLOT_W-1:0] buf_ro_cur_slot_q;
+  reg [BASE_W-1:0] buf_ro_cur_base_q;
+  reg [ROW_W-1:0] buf_ro_cur_row_q;
+
+  wire buf_ro_two_rows = (buf_ro_col0_s4 > LAST_SINGLE_COL);
+  wire [ROW_W-1:0] buf_ro_row_last = buf_ro_row0_s4 + buf_ro_two_rows;
+  wire buf_ro_same_row = buf_ro_cur_q && (buf_ro_cur_slot_q == buf_ro_slot_s4) &&
+      (buf_ro_cur_base_q == buf_ro_base_s4) && (buf_ro_cur_row_q == buf_ro_row_last);
+  wire buf_ro_new_row = buf_ro_valid_s[4] && !buf_ro_same_row;
+
+  genvar s;
+  generate
+    for (s = 0; s < CGF_SLOTS; s = s + 1) begin : g_fetch
+      assign buf_ro_fetch[s] = buf_ro_new_row && (buf_ro_slot_s4 == s);
+    end
+  endgenerate
+
+  assign buf_ro_fetch_tile = buf_ro_row_last[LINE_W+:TILE_W];
+  assign buf_ro_fetch_line = buf_ro_row_last[LINE_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ro_cur_q <= 1'b0;
+      buf_ro_cur_slot_q <= {SLOT_W{1'b0}};
+      buf_ro_cur_base_q <= {BASE_W{1'b0}};
+      buf_ro_cur_row_q <= {ROW_W{1'b0}};
+    end else if (buf_ro_new_row) begin
+      buf_ro_cur_q <= 1'b1;
+      buf_ro_cur_slot_q <= buf_ro_slot_s4;
+      buf_ro_cur_base_q <= buf_ro_base_s4;
+      buf_ro_cur_row_q <= buf_ro_row_last;
+    end
+  end
+
+  reg [6:5] buf_ro_new_row_s;
+  reg [CGF_SLOTS-1:0] buf_ro_fetch_s5;
+  reg [TILE_W-1:0] buf_ro_tile_s5;
+  reg [TILE_W-1:0] buf_ro_tile_s6;
+  reg buf_ro_two_rows_s5;
+  reg buf_ro_two_rows_s6;
+  reg buf_ro_two_rows_s7;
+  reg [COL_W-1:0] buf_ro_col0_s5;
+  reg [COL_W-1:0] buf_ro_col0_s6;
+  reg [COL_W-1:0] buf_ro_col0_s7;
+  reg [LINE_W-1:0] buf_ro_col0_s8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ro_new_row_s <= 2'd0;
+      buf_ro_fetch_s5  <= {CGF_SLOTS{1'b0}};
+    end else begin
+      buf_ro_new_row_s <= {buf_ro_new_row_s[5], buf_ro_new_row};
+      buf_ro_fetch_s5  <= buf_ro_fetch;
+    end
+  end
+
+  always @(posedge clk) begin
+    buf_ro_tile_s5 <= buf_ro_fetch_tile;
+    buf_ro_tile_s6 <= buf_ro_tile_s5;
+    buf_ro_two_rows_s5 <= buf_ro_two_rows;
+    buf_ro_two_rows_s6 <= buf_ro_two_rows_s5;
+    buf_ro_two_rows_s7 <= buf_ro_two_rows_s6;
+    buf_ro_col0_s5 <= buf_ro_col0_s4;
+    buf_ro_col0_s6 <= buf_ro_col0_s5;
+    buf_ro_col0_s7 <= buf_ro_col0_s6;
+    buf_ro_col0_s8 <= buf_ro_col0_s7[LINE_W-1:0];
+  end
+
+  // Row slices of the fetched slot
+  reg [CGF_GRID-1:0] buf_ro_slices;
+  reg [CGF_GRID-1:0] buf_ro_slices_s6;
+  integer n;
+
+  always @* begin
+    buf_ro_slices = {CGF_GRID{1'b0}};
+    for (n = 0; n < CGF_SLOTS; n = n + 1) begin
+      if (buf_ro_fetch_s5[n]) buf_ro_slices = buf_ro_slices | buf_ro_rows[n*CGF_GRID+:CGF_GRID];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_ro_new_row_s[5]) buf_ro_slices_s6 <= buf_ro_slices;
+  end
+
+  // Back to column order: tile J of the row sits in bank (I+J) mod 32
+  wire [2*CGF_GRID-1:0] buf_ro_slices_twice = {2{buf_ro_slices_s6}};
+
+  // Columns 993 and up hold row parity and are never output
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CGF_GRID-1:0] buf_ro_row = buf_ro_slices_twice[CGF_TILE*buf_ro_tile_s6+:CGF_GRID];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CGF_INFO_COLS-1:0] buf_ro_prev_row_q;
+  reg [CGF_INFO_COLS-1:0] buf_ro_last_row_q;
+
+  always @(posedge clk) begin
+    if (buf_ro_new_row_s[6]) begin
+      buf_ro_prev_row_q <= buf_ro_last_row_q;
+      buf_ro_last_row_q <= buf_ro_row[CGF_INFO_COLS-1:0];
+    end
+  end
+
+  // Funnel: the word's bits start at column col0 of its first row
+  wire [CGF_INFO_COLS-1:0] buf_ro_first_row = buf_ro_two_rows_s7 ?
+      buf_ro_prev_row_q : buf_ro_last_row_q;
+  wire [FUNNEL_W-1:0] buf_ro_funnel = {
+    {(FUNNEL_W - CGF_INFO_COLS - CGF_WORD + 1) {1'b0}},
+    buf_ro_last_row_q[CGF_WORD-2:0],
+    buf_ro_first_row
+  };
+  wire [COL_W-LINE_W-1:0] buf_ro_col0_tile = buf_ro_col0_s7[COL_W-1:LINE_W];
+  wire [COARSE_W-1:0] buf_ro_coarse = buf_ro_funnel[buf_ro_col0_tile*CGF_TILE+:COARSE_W];
+  reg [COARSE_W-1:0] buf_ro_coarse_s8;
+  wire [COARSE_W-1:0] buf_ro_fine = buf_ro_coarse_s8 >> buf_ro_col0_s8;
+  reg [CGF_WORD-1:0] buf_ro_mask_s9;
+  integer q;
+
+  always @(posedge clk) begin
+    buf_ro_coarse_s8 <= buf_ro_coarse;
+    // Bit 0 of the funnel is the word's first bit, which is data bit 511
+    for (q = 0; q < CGF_WORD; q = q + 1) buf_ro_mask_s9[CGF_WORD-1-q] <= buf_ro_fine[q];
+  end
+
+  // Block status per slot
+  reg [CGF_SLOTS-1:0] buf_ro_live_q;
+  reg [CGF_SLOTS-1:0] buf_ro_done_q;
+  reg [CGF_SLOTS-1:0] buf_ro_decoded_q;
+  reg [CGF_SLOTS-1:0] buf_ro_uncorr_q;
+  reg [BASE_W-1:0] buf_ro_blk_base_q[0:CGF_SLOTS-1];
+
+  wire buf_ro_slot_ok = (buf_ro_slot_s9 != NO_SLOT);
+  wire buf_ro_match = buf_ro_slot_ok && buf_ro_live_q[buf_ro_slot_s9] &&
+      (buf_ro_blk_base_q[buf_ro_slot_s9] == buf_ro_base_s9);
+  wire buf_ro_apply = buf_ro_match && buf_ro_done_q[buf_ro_slot_s9] &&
+      buf_ro_decoded_q[buf_ro_slot_s9];
+  wire buf_ro_corrected = buf_ro_apply && !buf_ro_uncorr_q[buf_ro_slot_s9];
+  wire buf_ro_blk_end = buf_ro_valid_s[9] && buf_ro_match && (buf_ro_index_s9 == LAST_INDEX);
+  integer m;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_ro_live_q <= {CGF_SLOTS{1'b0}};
+      buf_ro_done_q <= {CGF_SLOTS{1'b0}};
+      buf_ro_decoded_q <= {CGF_SLOTS{1'b0}};
+      buf_ro_uncorr_q <= {CGF_SLOTS{1'b0}};
+      for (m = 0; m < CGF_SLOTS; m = m + 1) buf_ro_blk_base_q[m] <= {BASE_W{1'b0}};
+    end else begin
+      if (buf_ro_blk_end) buf_ro_live_q[buf_ro_slot_s9] <= 1'b0;
+
+      if (itr_blk_start && (itr_blk_slot != NO_SLOT)) begin
+        buf_ro_live_q[itr_blk_slot] <= 1'b1;
+        buf_ro_done_q[itr_blk_slot] <= 1'b0;
+        buf_ro_blk_base_q[itr_blk_slot] <= buf_ro_last_base[itr_blk_slot*BASE_W+:BASE_W];
+      end else if (itr_blk_done && (itr_blk_slot != NO_SLOT) && buf_ro_live_q[itr_blk_slot]) begin
+        buf_ro_done_q[itr_blk_slot] <= 1'b1;
+        buf_ro_decoded_q[itr_blk_slot] <= itr_blk_decoded;
+        buf_ro_uncorr_q[itr_blk_slot] <= itr_blk_uncorr;
+      end
+    end
+  end
+
+  // Output
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_out_valid <= 1'b0;
+      buf_out_sof   <= 1'b0;
+      buf_out_err   <= 1'b0;
+      buf_out_oof   <= 1'b0;
+    end else begin
+      buf_out_valid <= buf_ro_valid_s[9];
+      buf_out_sof   <= buf_ro_valid_s[9] && buf_ro_sof_s[9];
+      buf_out_err   <= buf_ro_valid_s[9] && !buf_ro_corrected;
+      buf_out_oof   <= buf_ro_valid_s[9] && !buf_ro_sync_s[9];
+    end
+  end
+
+  always @(posedge clk) begin
+    buf_out_data <= buf_ro_data_s9 ^ (buf_ro_apply ? buf_ro_mask_s9 : {CGF_WORD{1'b0}});
+  end
+
+endmodule
