@@ -341,7 +341,7 @@ Column syndromes from the syndrome generator are partial. They cover rows 0 to 9
 
 The handed values are only guaranteed in the strobe cycle. From the next cycle on, the next block's information may already change columns 0 to 992 and rows 0 to 886, so the scheduler must copy them in the cycle of ``syn_hand_a``.
 
-Groups are issued in increasing order, at most one per cycle, each exactly once per block, and only between ``syn_hand_b`` and ``syn_hand_c`` of the same block (never in the cycle of either strobe). A block handed with ``syn_hand_c`` and ``syn_hand_ok`` high has had all 61 groups. A block whose ``syn_hand_b`` came with ``syn_hand_ok`` low gets no groups, and if the block breaks after ``syn_hand_b`` the remaining groups are not issued.
+Groups are issued in increasing order, at most one per cycle, each exactly once per block, and only between ``syn_hand_b`` and ``syn_hand_c`` of the same block (never in the cycle of either strobe). A block handed with ``syn_hand_c`` and ``syn_hand_ok`` high has had all 61 groups. A block whose ``syn_hand_b`` came with ``syn_hand_ok`` low gets no groups. If a block breaks after its ``syn_hand_b``, because a parity word arrives with ``rxa_par_sync`` low or shows by its index that the word before it is missing, no group of that block is issued from 4 cycles after the ``rxa_par_valid`` of that word on, and groups still waiting then are dropped.
 
 The strobes of a block always come in the order A, B, C, and a block can stop after A or after B. ``syn_hand_a`` comes for every info word 1911 that arrives, whatever its flags. ``syn_hand_b`` and ``syn_hand_c`` come when parity word 57 or 117 arrives with the slot of the last ``syn_hand_a``, provided that block has had A (for B) or B (for C). A new ``syn_hand_a`` ends the previous block, and any strobe still due for it is dropped. A broken block is therefore still handed at each trigger word that arrives, with ``syn_hand_ok`` low, and a block whose info word 1911 is lost gets no strobes at all.
 

@@ -1,0 +1,138 @@
+// Schedule and handshake assertions for cgf_itr, attached with bind
+module cgf_itr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic syn_hand_a,
+    input logic syn_hand_b,
+    input logic syn_hand_c,
+    input logic [2:0] state,
+    input logic busy,
+    input logic kill,
+    input logic start_c,
+    input logic finish,
+    input logic iss,
+    input logic [5:0] grp,
+    input logic [3:0] hp,
+    input logic fold,
+    input logic pend,
+    input logic bch_in_valid,
+    input logic bch_out_valid,
+    input logic [47:0] undo_valid,
+    input logic [479:0] undo_row,
+    input logic res_valid,
+    input logic flip_valid,
+    input logic blk_start,
+    input logic blk_done
+);
+  `include "cgf_code.vh"
+  `include "cgf_sched.vh"
+
+  localparam logic [2:0] StateHidden = 3'd1;
+  localparam int LastGroup = CGF_GROUPS - 1;
+  localparam int FoldDelay = 16;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Control outputs are known once reset is released
+  a_no_x :
+  assert property (!$isunknown(
+      {state, iss, fold, bch_in_valid, res_valid, flip_valid, blk_start, blk_done}
+  ));
+
+  // Every half-pass after row pass 1 starts exactly one half-pass length after the previous one,
+  // and column pass 1 a fixed tail after handoff C
+  a_hp_length :
+  assert property ((iss && grp == 0 && hp >= 2) |-> $past(
+      iss && grp == 0, CGF_HP_CYCLES
+  ) && $past(
+      hp, CGF_HP_CYCLES
+  ) == hp - 1);
+  a_tail_length :
+  assert property ((iss && grp == 0 && hp == 1) |-> $past(start_c, CGF_TAIL_CYCLES));
+  a_done_fixed :
+  assert property (finish |-> $past(start_c, CGF_DECODE_CYCLES - 1));
+
+  // Groups issue in order, one a cycle, except the pause between hidden and tail groups
+  a_order :
+  assert property ((iss && grp != 0 && !(hp == 0 && grp == CGF_RP1_HIDDEN)) |-> $past(
+      iss
+  ) && $past(
+      grp
+  ) == grp - 1 && $past(
+      hp
+  ) == hp);
+  a_tail_after_hidden :
+  assert property ((iss && hp == 0 && grp == CGF_RP1_HIDDEN) |-> $past(start_c));
+
+  // The fold comes a fixed time after the last group and before the next half-pass reads
+  logic fold_due;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fold_due <= 1'b0;
+    else if (kill) fold_due <= 1'b0;
+    else if (iss && grp == LastGroup) fold_due <= 1'b1;
+    else if (fold) fold_due <= 1'b0;
+  end
+  a_fold_before_issue :
+  assert property ((iss && grp == 0 && hp != 0) |-> !fold_due);
+  a_fold_timing :
+  assert property (fold |-> $past(iss && grp == LastGroup, FoldDelay));
+
+  // Handoffs stay inside the envelope: no new block while one decodes, no early handoff C
+  a_hand_idle :
+  assert property ((syn_hand_a || syn_hand_b) |-> !busy);
+  a_hand_c_late :
+  assert property (syn_hand_c |-> state != StateHidden);
+  a_pend_alone :
+  assert property (pend |-> !blk_start);
+
+  // Solver latency, checked once its pipeline has been flushed after reset
+  int warm;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm <= 0;
+    else if (warm < CGF_BCH_LAT + 1) warm <= warm + 1;
+  end
+  a_bch_latency :
+  assert property (warm > CGF_BCH_LAT |-> bch_out_valid == $past(bch_in_valid, CGF_BCH_LAT));
+
+  // Undo positions lie inside the column, above its virtual zeros
+  genvar u;
+  for (u = 0; u < 48; u++) begin : g_undo
+    a_undo_range :
+    assert property ((iss && hp[0] && undo_valid[u]) |->
+                     undo_row[10*u+:10] < CGF_ROWS &&
+                     !(undo_row[10*u+:10] == 0 && grp * CGF_NSOLV + u / 3 < CGF_VZ));
+  end
+
+  // Undos only with a column-pass issue
+  a_undo_issue :
+  assert property (|undo_valid |-> iss && hp[0]);
+
+endmodule
+
+bind cgf_itr cgf_itr_chk u_itr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .syn_hand_a(syn_hand_a),
+    .syn_hand_b(syn_hand_b),
+    .syn_hand_c(syn_hand_c),
+    .state(itr_state_q),
+    .busy(itr_busy),
+    .kill(itr_kill),
+    .start_c(itr_start_c),
+    .finish(itr_finish),
+    .iss(itr_iss_s0),
+    .grp(itr_grp_s0),
+    .hp(itr_hp_q),
+    .fold(itr_fold_s16),
+    .pend(itr_pend_q),
+    .bch_in_valid(bch_in_valid),
+    .bch_out_valid(bch_out_valid),
+    .undo_valid(rvt_undo_valid),
+    .undo_row(rvt_undo_row),
+    .res_valid(itr_res_valid),
+    .flip_valid(itr_flip_valid),
+    .blk_start(itr_blk_start),
+    .blk_done(itr_blk_done)
+);

@@ -1,0 +1,111 @@
+// Flip matrix and crossing accumulators of cgf_itr.
+// Each lane's flip and undo positions are decoded one-hot into a 1024-bit line and XORed, so a flip
+// and its undo in one group cancel. The registered matrix then feeds one Horner step per accumulator
+// entry: A <- A * alpha^(16s) + L(h), where h is the accumulator's column of the matrix.
+module cgf_itr_flip (
+    clk,
+    itr_ev_valid_s14,
+    itr_ev_first_s14,
+    itr_ev_en_s14,
+    itr_ev_pos_s14,
+    itr_flip_map,
+    itr_acc_q
+);
+
+  `include "cgf_gf.vh"
+  `include "cgf_code.vh"
+  `include "cgf_itr_lin.vh"
+
+  localparam integer Events = 6;
+  localparam integer LoW = CGF_RW / 2;
+  localparam integer HiW = CGF_RW - LoW;
+  localparam integer NumLo = 1 << LoW;
+  localparam integer NumHi = 1 << HiW;
+
+  // Lane k of a group sits at degree (base - k) + NSOLV * (groups after it). The column pass
+  // uses the row-pass base as well and the row fold multiplies by the difference.
+  localparam integer LaneBase = CGF_ROWS - 1 - CGF_NSOLV * (CGF_GROUPS - 1);
+  localparam [CGF_SW*CGF_SW-1:0] StepMat = itr_shift_mat(CGF_NSOLV);
+  localparam [CGF_SW*CGF_NSOLV-1:0] LaneMat = itr_lane_mat(LaneBase);
+
+  input wire clk;
+  input wire itr_ev_valid_s14;
+  input wire itr_ev_first_s14;
+  input wire [CGF_NSOLV*Events-1:0] itr_ev_en_s14;
+  input wire [CGF_NSOLV*Events*CGF_RW-1:0] itr_ev_pos_s14;
+
+  output reg [CGF_NSOLV*CGF_GRID-1:0] itr_flip_map;
+  output reg [CGF_GRID*CGF_SW-1:0] itr_acc_q;
+
+  function automatic [CGF_GRID-1:0] itr_onehot;
+    input [CGF_RW-1:0] pos;
+    reg [NumLo-1:0] low;
+    integer a;
+    begin
+      low = {{(NumLo - 1) {1'b0}}, 1'b1} << pos[LoW-1:0];
+      for (a = 0; a < NumHi; a = a + 1) begin
+        itr_onehot[a*NumLo+:NumLo] = (pos[CGF_RW-1:LoW] == a[HiW-1:0]) ? low : {NumLo{1'b0}};
+      end
+    end
+  endfunction
+
+  // Matrix decode
+  reg [CGF_NSOLV*CGF_GRID-1:0] itr_map_s14;
+
+  always @* begin : map_decode
+    integer k;
+    integer e;
+    itr_map_s14 = {CGF_NSOLV{{CGF_GRID{1'b0}}}};
+    for (k = 0; k < CGF_NSOLV; k = k + 1) begin
+      for (e = 0; e < Events; e = e + 1) begin
+        if (itr_ev_en_s14[k*Events+e])
+          itr_map_s14[k*CGF_GRID+:CGF_GRID] = itr_map_s14[k*CGF_GRID+:CGF_GRID] ^ itr_onehot(
+            itr_ev_pos_s14[(k*Events+e)*CGF_RW+:CGF_RW]
+          );
+      end
+    end
+  end
+
+  reg itr_map_valid_s15;
+  reg itr_map_first_s15;
+
+  always @(posedge clk) begin
+    itr_map_valid_s15 <= itr_ev_valid_s14;
+    itr_map_first_s15 <= itr_ev_first_s14;
+    if (itr_ev_valid_s14) itr_flip_map <= itr_map_s14;
+  end
+
+  // Accumulators, one block of code per group of NSOLV entries
+  wire [CGF_GRID*CGF_SW-1:0] itr_acc_next;
+
+  genvar g;
+  generate
+    for (g = 0; g < CGF_GRID / CGF_NSOLV; g = g + 1) begin : gen_group
+      reg [CGF_NSOLV*CGF_SW-1:0] next;
+
+      always @* begin : acc_step
+        integer k;
+        integer x;
+        integer i;
+        reg [CGF_SW-1:0] keep;
+        reg [CGF_NSOLV-1:0] hits;
+        /* verilator unroll_disable */
+        for (k = 0; k < CGF_NSOLV; k = k + 1) begin
+          x = g * CGF_NSOLV + k;
+          keep = itr_map_first_s15 ? {CGF_SW{1'b0}} : itr_acc_q[x*CGF_SW+:CGF_SW];
+          for (i = 0; i < CGF_NSOLV; i = i + 1) hits[i] = itr_flip_map[i*CGF_GRID+x];
+          for (i = 0; i < CGF_SW; i = i + 1)
+          next[k*CGF_SW+i] = ^(keep & StepMat[i*CGF_SW+:CGF_SW]) ^
+                ^(hits & LaneMat[i*CGF_NSOLV+:CGF_NSOLV]);
+        end
+      end
+
+      assign itr_acc_next[g*CGF_NSOLV*CGF_SW+:CGF_NSOLV*CGF_SW] = next;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (itr_map_valid_s15) itr_acc_q <= itr_acc_next;
+  end
+
+endmodule
