@@ -68,6 +68,7 @@ module tb_cgf_rxa;
   );
 
   class frame_c;
+    int seq;
     int mfas;
     bit mfas_jumped;
     bit par_unknown;
@@ -168,6 +169,7 @@ module tb_cgf_rxa;
   longint gen_pos = 0;
   longint k_next = 0;
   int gen_mfas = 0;
+  int gen_seq = 0;
   int gen_jump_frames = 0;
   frame_c frame_at[longint];
   int reset_at[longint];
@@ -216,6 +218,7 @@ module tb_cgf_rxa;
   function automatic void put_frame(logic [47:0] fas_flip, int fake_at, int keep);
     frame_c f = new;
     logic [511:0] raw[CGF_FRAME_WORDS];
+    f.seq = gen_seq++;
     f.mfas = gen_mfas & 255;
     f.mfas_jumped = gen_jump_frames > 0;
     f.keep = keep;
@@ -298,6 +301,7 @@ module tb_cgf_rxa;
     bit [511:0] line;
     for (int f = 0; f < frames; f++) begin
       frame_c fr = new;
+      fr.seq = gen_seq++;
       fr.mfas = f & 255;
       fr.par_unknown = 1;
       fr.keep = FRAME_BITS;
@@ -613,6 +617,30 @@ module tb_cgf_rxa;
     n_truth_par++;
   endfunction
 
+  // Block slots from a count of block starts since reset, kept apart from the reference
+  bit slot_check = 0;
+  int n_slot_starts[DUTS];
+  bit [DUTS-1:0] wrap_seen[4];
+
+  function automatic void check_block_slot(int d, info_t f, int seen_slot, int seen_blk);
+    frame_c fr;
+    int expect_slot;
+    if (!slot_check || !f.sync || f.iw != 0 || !frame_at.exists(f.fstart)) return;
+    fr = frame_at[f.fstart];
+    if (fr.mfas % CGF_BLK_FRAMES != 0) return;
+    expect_slot = (fr.seq / CGF_BLK_FRAMES) % CGF_SLOTS;
+    if (seen_slot != expect_slot || seen_blk != fr.mfas / CGF_BLK_FRAMES) begin
+      errors++;
+      $display(
+          "FAIL tb_cgf_rxa cycle %0d: dut %0d block start %0d of the run (MFAS %0d) tagged slot %0d blk %0d, expected slot %0d blk %0d",
+          cyc, d, fr.seq / CGF_BLK_FRAMES, fr.mfas, seen_slot, seen_blk, expect_slot,
+          fr.mfas / CGF_BLK_FRAMES);
+    end
+    n_slot_starts[d]++;
+    // Blocks 30 and 31 of the first multiframe, then 0 and 1 of the second
+    if (fr.seq >= 240 && fr.seq <= 264) wrap_seen[(fr.seq-240)/CGF_BLK_FRAMES][d] = 1;
+  endfunction
+
   // Compare both DUTs with the reference in the current cycle
   function automatic void check_outputs();
     exp_t e = '{default: 0};
@@ -644,6 +672,7 @@ module tb_cgf_rxa;
       require(par_valid[d] === e.pv, $sformatf(
               "dut %0d rxa_par_valid %b, expected %b", d, par_valid[d], e.pv));
       if (e.iv && info_valid[d]) begin
+        check_block_slot(d, e.info, int'(info_slot[d]), int'(info_blk[d]));
         require(info_data[d] === e.info.data, $sformatf(
                 "dut %0d info data, index %0d", d, e.info.index));
         require(
@@ -941,6 +970,27 @@ module tb_cgf_rxa;
     require(!cur.oof && !cur.oom && n_false_sync == 0, "C model stream: not in frame at the end");
   endtask
 
+  task automatic test_wrap();
+    gen_mfas   = 0;
+    slot_check = 1;
+    for (int d = 0; d < DUTS; d++) n_slot_starts[d] = 0;
+    foreach (wrap_seen[i]) wrap_seen[i] = '0;
+
+    // Start on MFAS 0 at the reset and run into the second multiframe up to its block 1
+    gen_frames(276);
+    run_stream(GAP_SPREAD, 0);
+    for (int d = 0; d < DUTS; d++) begin
+      if (n_slot_starts[d] != 34 || wrap_seen[0][d] !== 1'b1 || wrap_seen[1][d] !== 1'b1 ||
+          wrap_seen[2][d] !== 1'b1 || wrap_seen[3][d] !== 1'b1) begin
+        errors++;
+        $display(
+            "FAIL tb_cgf_rxa wrap: dut %0d checked %0d block starts, wrap blocks seen %b%b%b%b", d,
+            n_slot_starts[d], wrap_seen[0][d], wrap_seen[1][d], wrap_seen[2][d], wrap_seen[3][d]);
+      end
+    end
+    require(!cur.oof && !cur.oom && n_false_sync == 0, "wrap: not in frame at the end");
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -966,13 +1016,17 @@ module tb_cgf_rxa;
       "fake":  test_fake();
       "rand":  test_rand();
       "model": test_model();
+      "wrap":  test_wrap();
       default: fail($sformatf("unknown test %s", test));
     endcase
     require(n_firsts > 0 && n_dones > 0, "no info words seen");
     $display(
         "%s: %0d cycles, %0d info and %0d parity words checked against the generator, %0d restarts, %0d flushed, %0d lagged, %0d false sync",
         test, cyc, n_truth_info, n_truth_par, n_restart, n_flush, n_lag, n_false_sync);
-    if (errors != 0) $fatal(1, "FAIL tb_cgf_rxa %s seed %0d: %0d errors", test, seed, errors);
+    if (errors != 0) begin
+      $display("FAIL tb_cgf_rxa %s seed %0d: %0d errors", test, seed, errors);
+      $fatal(1);
+    end
     $display("PASS tb_cgf_rxa %s seed %0d", test, seed);
     $finish;
   end

@@ -296,6 +296,11 @@ module tb_cgf_syn;
   bit mon_ok;
   int mon_groups;
 
+  // Cycle in which a block was seen to break in its column parity, and good blocks after one
+  int unsigned cpar_break[int];
+  int gap_blk;
+  int recovered;
+
   function automatic bit apply_fault(int b, bit par, int index, ref bit sync);
     foreach (faults[i]) begin
       if (faults[i].blk == b && faults[i].par == par && faults[i].index == index) begin
@@ -333,9 +338,20 @@ module tb_cgf_syn;
     syn_block blk = get_block(b);
     bit sync = 1'b1;
     bit drop = apply_fault(b, 1'b1, index, sync);
+    if (index > 57 && index < 118 && !cpar_break.exists(b) && gap_blk != b) begin
+      if (drop) gap_blk = b;
+      else if (!sync) cpar_break[b] = cyc;
+    end
     if (index == 0) blk.par_seen = 1'b1;
     if (index < 118 && (drop || !sync || in_reset || !blk.par_seen)) blk.bad = 1'b1;
     if (drop) return;
+
+    // A missing word shows only when the next parity word arrives
+    if (gap_blk >= 0) begin
+      cpar_break[gap_blk] = cyc;
+      gap_blk = -1;
+    end
+
     rxa_par_valid <= 1'b1;
     rxa_par_data  <= blk.par[index];
     rxa_par_index <= 7'(index);
@@ -418,6 +434,9 @@ module tb_cgf_syn;
     $display("test-syn: %s (frames %0d to %0d)", name, frame0, frame0 + frames - 1);
     gb_setup(gb, seed);
     blocks.delete();
+    cpar_break.delete();
+    gap_blk = -1;
+    recovered = 0;
     stream_frame0 = frame0;
     stream_word = 0;
     stream_words = frames * FrameWords;
@@ -500,6 +519,20 @@ module tb_cgf_syn;
     model_blocks++;
   endfunction
 
+  // The break is known after the delay of syn_hand_b, and groups still queued then are dropped
+  function automatic void check_broken_group(int b, int g, bit ok_at_b);
+    if (!ok_at_b) begin
+      errors++;
+      $display(
+          "FAIL test-syn cycle %0d: block %0d was handed at B with ok low and issued cpar group %0d",
+          cyc, b, g);
+    end else if (cpar_break.exists(b) && cyc >= cpar_break[b] + DelayB) begin
+      errors++;
+      $display("FAIL test-syn cycle %0d: block %0d broke in cycle %0d and issued cpar group %0d",
+               cyc, b, cpar_break[b], g);
+    end
+  endfunction
+
   function automatic void check_columns(int b, int first, int last);
     for (int c = first; c < last; c++) begin
       blocks[b].seen_sc[c] = syn_col[Par*c+:Par];
@@ -540,6 +573,7 @@ module tb_cgf_syn;
           check_rows(b, RowsAtA, InfoRows);
         end
       end
+      if (syn_cpar_valid && mon_blk >= 0) check_broken_group(mon_blk, int'(syn_cpar_group), mon_ok);
       if (syn_cpar_valid && mon_blk >= 0 && mon_ok) begin
         for (int k = 0; k < GroupCols; k++) begin
           int c;
@@ -564,6 +598,8 @@ module tb_cgf_syn;
           if (mon_groups != Groups) begin
             errors++;
             $display("ERROR cycle %0d: block %0d had %0d cpar groups", cyc, b, mon_groups);
+          end else if (cpar_break.exists(b - 1)) begin
+            recovered++;
           end
           for (int p = 0; p < Par; p++) begin
             blocks[b].seen_sr[InfoRows+p] = syn_prow[Par*p+:Par];
@@ -587,6 +623,7 @@ module tb_cgf_syn;
     streaming = 1'b0;
     pend_state = 0;
     mon_blk = -1;
+    gap_blk = -1;
     rxa_info_valid = 1'b0;
     rxa_par_valid = 1'b0;
     rxa_info_sync = 1'b1;
@@ -622,14 +659,32 @@ module tb_cgf_syn;
     faults.push_back('{blk: 6, par: 1'b1, index: 20, kind: FAULT_DROP});
     run_stream("broken blocks, seeded random gaps", GB_RANDOM, seed, 0, 68, -1, 0);
 
+    // Column parity broken part way, each broken block followed by a good one
+    faults.push_back('{blk: 1, par: 1'b1, index: 61, kind: FAULT_NOSYNC});
+    faults.push_back('{blk: 3, par: 1'b1, index: 60, kind: FAULT_DROP});
+    faults.push_back('{blk: 5, par: 1'b1, index: 87, kind: FAULT_NOSYNC});
+    faults.push_back('{blk: 7, par: 1'b1, index: 101, kind: FAULT_DROP});
+    faults.push_back('{blk: 9, par: 1'b1, index: 114, kind: FAULT_NOSYNC});
+    faults.push_back('{blk: 11, par: 1'b1, index: 116, kind: FAULT_DROP});
+    faults.push_back('{blk: 13, par: 1'b1, index: 116, kind: FAULT_NOSYNC});
+    run_stream("column parity breaks, back to back", GB_B2B, 0, 0, 126, -1, 0);
+    if (cpar_break.size() != 7 || recovered != cpar_break.size()) begin
+      errors++;
+      $display(
+          "FAIL test-syn: %0d of %0d blocks after a column parity break handed with all groups",
+          recovered, cpar_break.size());
+    end
+
     // Datapath reset in block 1's information and block 0's column parity, word in the first cycle after it
     run_stream("reset under traffic, back to back", GB_B2B, 0, 0, 36, 255 * 10 + 37, 9);
 
     $display(
         "test-syn: %0d cycles, handoffs checked A %0d B %0d C %0d (%0d with ok low), %0d cpar groups, %0d blocks against the C model",
         cyc, checked_a, checked_b, checked_c, bad_strobes, checked_groups, model_blocks);
-    if (errors != 0 || checked_c < 12 || bad_strobes < 6 || model_blocks < 12)
-      $fatal(1, "FAIL test-syn: %0d errors", errors);
+    if (errors != 0 || checked_c < 12 || bad_strobes < 6 || model_blocks < 12) begin
+      $display("FAIL test-syn: %0d errors", errors);
+      $fatal(1);
+    end
     $display("PASS test-syn");
     $finish;
   end
