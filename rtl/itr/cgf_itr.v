@@ -472,6 +472,7 @@ module cgf_itr (
 
   cgf_itr_flip u_flip (
       .clk(clk),
+      .rst_n(rst_n),
       .itr_ev_valid_s14(itr_ev_valid_s14),
       .itr_ev_first_s14(itr_grp_tag_q[StEv] == 0),
       .itr_ev_en_s14(itr_ev_en_s14),

@@ -4,6 +4,7 @@
 // entry: A <- A * alpha^(16s) + L(h), where h is the accumulator's column of the matrix.
 module cgf_itr_flip (
     clk,
+    rst_n,
     itr_ev_valid_s14,
     itr_ev_first_s14,
     itr_ev_en_s14,
@@ -29,6 +30,7 @@ module cgf_itr_flip (
   localparam [CGF_SW*CGF_NSOLV-1:0] LaneMat = itr_lane_mat(LaneBase);
 
   input wire clk;
+  input wire rst_n;
   input wire itr_ev_valid_s14;
   input wire itr_ev_first_s14;
   input wire [CGF_NSOLV*Events-1:0] itr_ev_en_s14;
@@ -69,9 +71,17 @@ module cgf_itr_flip (
   reg itr_map_valid_s15;
   reg itr_map_first_s15;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itr_map_valid_s15 <= 1'b0;
+      itr_map_first_s15 <= 1'b0;
+    end else begin
+      itr_map_valid_s15 <= itr_ev_valid_s14;
+      itr_map_first_s15 <= itr_ev_first_s14;
+    end
+  end
+
   always @(posedge clk) begin
-    itr_map_valid_s15 <= itr_ev_valid_s14;
-    itr_map_first_s15 <= itr_ev_first_s14;
     if (itr_ev_valid_s14) itr_flip_map <= itr_map_s14;
   end
 
