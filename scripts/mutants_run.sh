@@ -1,30 +1,24 @@
 #!/usr/bin/env bash
 # Apply each mutant of dv/mutants/mutants.tsv to its own copy and run its test.
-# Usage: mutants_run.sh UNIT... (only rows of these units are run)
+# Usage: mutants_run.sh UNIT... (only rows of these units run; MUTANT_JOBS copies at a time)
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 units=" $* "
+jobs=${MUTANT_JOBS:-2}
 out=build/mutants
+rm -rf "$out"
 mkdir -p "$out"
-fail=0
-report="$out/report.tsv"
-printf 'id\tresult\n' > "$report"
 
-while IFS=$'\t' read -r id unit file line class old new test; do
-  [ "$id" = "id" ] && continue
-  case "$units" in *" $unit "*) ;; *) continue ;; esac
-  copy="$out/$id"
-  rm -rf "$copy"
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy="$out/$id" log="$out/$id.log" cur rc result
   mkdir -p "$copy"
   git ls-files -z | xargs -0 -I{} cp --parents {} "$copy"/
   cur=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$cur" != "$old" ]; then
-    echo "mutants: $id line $file:$line no longer reads as the table says" >&2
-    printf '%s\tstale\n' "$id" >> "$report"
-    fail=1
-    continue
-  fi
-  OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
+    result=stale
+  else
+    OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
@@ -33,22 +27,34 @@ indent = lines[n][: len(lines[n]) - len(lines[n].lstrip())]
 lines[n] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
-  log="$copy.log"
-  (cd "$copy" && timeout 1800 make "$test" BUILD=build) > "$log" 2>&1
-  rc=$?
-  if [ $rc -ne 0 ] && grep -Eq '^(FAIL|.*Assertion failed|.*WATCHDOG)' "$log"; then
-    result=killed
-  elif [ $rc -eq 0 ]; then
-    result=survived
-    fail=1
-  else
-    result=no-kill-error
-    fail=1
+    (cd "$copy" && timeout 1800 make "$test" BUILD=build) > "$log" 2>&1
+    rc=$?
+    if [ $rc -ne 0 ] && grep -Eq '^(FAIL|.*Assertion failed|.*WATCHDOG)' "$log"; then
+      result=killed
+    elif [ $rc -eq 0 ]; then
+      result=survived
+    else
+      result=no-kill-error
+    fi
   fi
-  printf '%s\t%s\n' "$id" "$result" >> "$report"
+  printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
   echo "mutants: $id ($unit $file:$line) $result"
   rm -rf "$copy"
-done < "$table"
+}
 
-column -t "$report"
-exit $fail
+while IFS=$'\t' read -r id unit file line class old new test; do
+  [ "$id" = "id" ] && continue
+  case "$units" in *" $unit "*) ;; *) continue ;; esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
+done < "$table"
+wait
+
+printf 'id\tresult\n' > "$out/report.tsv"
+cat "$out"/*.result 2>/dev/null | sort >> "$out/report.tsv"
+column -t "$out/report.tsv"
+# Every selected row must have run and been killed
+want=$(awk -F'\t' -v u="$units" 'NR>1 && index(u, " " $2 " ") {n++} END {print n+0}' "$table")
+killed=$(grep -c 'killed$' "$out/report.tsv")
+echo "mutants: $killed of $want killed"
+[ "$killed" -eq "$want" ]
