@@ -1,4 +1,4 @@
-# cgf_bch unit test, lint and a one-solver synthesis count
+# cgf_bch unit test and lint
 TEST_TARGETS += test-bch
 LINT_TARGETS += lint-bch
 
@@ -14,7 +14,7 @@ BCH_MODEL_SRC := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cg
 BCH_VFLAGS := --binary --timing --assert -j 2 -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_bch -CFLAGS -O2
 
-.PHONY: test-bch test-bch-small test-bch-full test-bch-xprop lint-bch synth-bch
+.PHONY: test-bch test-bch-small test-bch-full test-bch-xprop lint-bch
 
 test-bch: test-bch-small test-bch-full test-bch-xprop
 	@echo "test-bch: PASS"
@@ -55,8 +55,3 @@ lint-bch:
 		dv/checkers/cgf_bch_chk.sv
 	$(SLANG) -Irtl/include -D CGF_SMALL --top tb_bch $(BCH_RTL) $(BCH_DIR)/tb_bch.sv \
 		dv/checkers/cgf_bch_chk.sv
-
-synth-bch:
-	@mkdir -p $(BCH_OUT)
-	$(YOSYS) -q -l $(BCH_OUT)/synth.log -p "read_slang -Irtl/include --top cgf_bch_solver \
-		rtl/bch/cgf_bch_solver.v; synth -flatten -top cgf_bch_solver; tee -o $(BCH_OUT)/stat.txt stat"

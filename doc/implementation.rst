@@ -1,0 +1,235 @@
+Implementation
+==============
+
+Cagayan-FEC is implemented on the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and the
+RVT standard cells. There is one clock, ``clk``, at 320 MHz (3,125 ps). Every unit and the
+full terminal build are run from the same design config (``syn/config.mk``) and the same SDC
+(``syn/cgf.sdc``). The make fragment ``dv/syn/syn.mk`` picks the top and the file list and
+calls ORFS, and ``syn/sta.tcl`` times the netlist with OpenSTA. Builds go under
+``build/synth``, and nothing from there is committed.
+
+Flow
+----
+
+Synthesis is the ORFS ``synth`` stage. Yosys reads the RTL through its slang frontend, maps
+the flops with ``dfflibmap`` and maps the logic with ABC against the slow-corner libraries at
+the clock period taken from the SDC. The netlist is then timed by ``syn/sta.tcl``, which
+reports setup at the slow corner and hold at the fast corner with ideal clocks and no wire
+load. Slack measured this way is optimistic, so a unit should keep some margin for placement
+and routing.
+
+.. list-table:: Make targets
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it runs
+   * - ``make synth-<unit>``
+     - Flat synthesis and timing of ``cgf_<unit>`` from ``rtl/<unit>/*.v`` (``enc``, ``txf``,
+       ``bch``, ``rxa``, ``syn``, ``itr``, ``buf``). The summary line and
+       ``build/synth/<unit>/timing.txt`` give the figures in the results table.
+   * - ``make synth-units``
+     - All of the above, one after the other.
+   * - ``make sta-<unit>``
+     - Timing again on the last netlist of a unit (``sta-term`` for the full build), after a
+       change to the SDC or to ``syn/sta.tcl``.
+   * - ``make synth``
+     - The terminal build ``cgf_term_top`` from ``rtl/cgf_term.f``, synthesized
+       hierarchically, then timed.
+   * - ``make pnr-<unit>``
+     - The stock ORFS flow to a routed block (``finish``) for one unit.
+   * - ``make test-asap7-ram``
+     - The RAM wrappers for ASAP7 with the macro models against a reference array. This one
+       is part of ``make test``.
+
+``FLOW_HOME`` must point at the ORFS ``flow`` folder. Each run uses two threads
+(``SYNTH_THREADS``) and at most 8 GB of virtual memory (``SYNTH_MEM_KB``), because the
+machines are shared. The full build and the layout runs get 14 GB, and the full build is
+stopped after four hours (``SYNTH_TERM_TIMEOUT``).
+
+Config
+------
+
+.. list-table:: ``syn/config.mk``
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Setting
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND = slang``
+     - The RTL uses constant functions and generate blocks that slang elaborates the same way
+       as the lint run.
+   * - ``SYNTH_ARGS = -noabc``
+     - ORFS runs its own ABC pass with the timing script after the generic synthesis, so the
+       generic pass is left out.
+   * - ``ADDER_MAP_FILE`` empty
+     - Adders are mapped by ABC together with the rest of the logic instead of being
+       extracted into full-adder cells.
+   * - ``CORNER = WC``, ``CORNERS = WC BC``
+     - Setup is closed at the slow corner (SS, 0.63 V, 100 C) and hold at the fast corner
+       (FF, 0.77 V, 25 C).
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - The platform's NLDM libraries for the corner plus the macro libraries. The fakeram
+       and fakeregfile libraries exist for one typical corner only, so the same macro timing
+       is used at both corners.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - All twelve macros that the RAM wrappers can pick.
+   * - ``MACRO_PLACE_HALO = 2 2``
+     - The buffer needs several hundred macros, and the platform default of 10 um would
+       leave little room between them.
+   * - ``GDS_ALLOW_EMPTY = fake.*``
+     - The fake macros have no layout.
+   * - ``SYNTH_MEMORY_MAX_BITS = 32768``
+     - Synthesis stops if a larger array reaches Yosys as a memory. Yosys also counts
+       constant tables as memories (the frame plan in ``cgf_txf`` is 256 x 30 and the
+       cubic root table is 1,024 x 21), so the limit is set above them. A writable array
+       between 4,096 and 32,768 bits that bypasses the wrappers is therefore not caught here,
+       and the memory table in ``1_2_yosys.log`` has to be read.
+
+Constraints
+-----------
+
+The clock is 3,125 ps on ``clk``. Every data input and output gets a maximum delay of 20% of
+the period (625 ps) and a minimum delay, 50 ps on inputs and 0 ps on outputs. Unit ports
+are driven and captured by flops in the neighbouring unit, so 625 ps on each side leaves the
+unit 60% of the period for a path from port to port, which ``s_axis_tready`` in
+``cgf_txf`` needs.
+
+There is one timing exception. ``rst_n`` is a false path from the port, because the reset
+is asserted asynchronously and released through ``cgf_rst_sync`` on ``clk``. Before
+placement ``syn/sta.tcl`` also turns off the recovery and removal checks, because the reset
+net is not buffered yet and its checks mean nothing. They come back in the layout runs,
+where the reset tree is buffered.
+
+RAM mapping
+-----------
+
+For synthesis the behavioral wrappers in ``rtl/lib`` are replaced by the variants in
+``rtl/lib/asap7``, which have the same module names, parameters and ports. An array of
+4,096 bits or less stays in flops. A larger one is tiled from a single macro shape by
+depth and width. The shape is the one that needs the fewest macros, and among those the one
+with the least area. The one-port wrapper uses the fakeram7 macros and the 1R1W wrapper the
+fakeregfile macros with the write mask tied high. When an array is deeper than the macro,
+the high address bits select a row of macros and a registered copy of them selects the read
+data, so the data of the last read holds until the next read as in the behavioral model.
+
+.. list-table:: Arrays in the current RTL
+   :header-rows: 1
+   :widths: 30 12 16 24 18
+
+   * - Instance
+     - Wrapper
+     - Array
+     - Macro
+     - Macros
+   * - ``cgf_enc`` parity ring
+     - 1R1W
+     - 256 x 512
+     - fakeregfile_128x64
+     - 16
+   * - ``cgf_buf_pace`` ring
+     - 1R1W
+     - 128 x 64
+     - fakeregfile_128x64
+     - 1
+   * - ``cgf_buf_delay``, three banks
+     - one-port
+     - 1,912 x 540
+     - fakeram7_2048x39
+     - 3 x 14
+   * - ``cgf_buf_bitmap``, three bitmaps of 32 banks
+     - one-port
+     - 32 x 1,024
+     - fakeram7_64x256
+     - 96 x 4
+
+Note that the bitmap banks use only half of each fakeram7_64x256, because a bank has to
+deliver a whole 1,024-bit tile per access.
+
+The macro models in ``rtl/lib/asap7/models`` are behavioral and are meant for gate-level
+simulation of a netlist. A fakeram7 model writes when ``ce_in`` and ``we_in`` are high,
+reads when ``ce_in`` is high and ``we_in`` low, and holds ``rd_out`` otherwise, including
+during a write. A fakeregfile model reads the old data when a read and a write meet on one
+address. The platform's own Verilog files for these macros do not match their Liberty views
+(one of them has a single port and ORs the write data into the array), so they are not
+used.
+
+Results
+-------
+
+The figures below are from the synthesized netlist before placement, with ideal clocks and
+no wire load. Cells count every leaf instance including macros. Levels count the cells on
+the path after the launching flop or input port. The worst path of every unit so far starts
+at an input port, so the worst path between flops is given as well. Each row was measured
+with ``make synth-<unit>``.
+
+.. list-table:: Unit results at 3,125 ps, setup at the slow corner
+   :header-rows: 1
+   :widths: 8 9 8 7 9 41 9 9
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - WNS (ps)
+     - Worst path
+     - Levels
+     - Flop to flop WNS (ps)
+   * - ``cgf_enc``
+     - 443,580
+     - 67,288
+     - 16
+     - +1,980
+     - ``txf_info_start`` to the column pointer ``enc_col_q``
+     - 11
+     - +2,052 (20 levels)
+   * - ``cgf_txf``
+     - 30,823
+     - 5,961
+     - 0
+     - +1,736
+     - ``tx_line_req`` to ``s_axis_tready``
+     - 4
+     - +2,177 (15 levels)
+   * - ``cgf_bch``
+     - 327,695
+     - 8,424
+     - 0
+     - +1,946
+     - ``bch_in_syn`` to ``bch_n_s1`` in a solver lane
+     - 11
+     - +2,446 (12 levels)
+   * - ``cgf_buf``
+     - 910,674
+     - 58,949
+     - 427
+     - -1,793
+     - ``buf_ro_col0_s4`` in the readout to ``ce_in`` of the bitmap macros
+     - 18
+     - same path
+
+The ``cgf_buf`` failure is a net, not logic depth. The 17 levels up to the bank enable
+take 758 ps, and then one OR3 cell drives ``ce_in`` of all 128 macros of a bitmap
+(640 fF) and takes 4.1 ns. Synthesis does not buffer nets into macro pins, so this figure
+is pessimistic, but the 128 macros of a bitmap will also be spread over a large area, so a
+buffered tree with long wires is still a risk at 3,125 ps. Registering the bank enable,
+write enable and address near each bank takes the logic cone off that net.
+
+Hold is met at the fast corner in every unit above with ideal clocks. The tightest hold check
+is the read address of the parity ring in ``cgf_enc``, which comes straight from the
+``txf_par_index`` port and meets the 50 ps macro hold time with no slack to spare. Hold
+repair in the layout run has to cover it.
+
+Apart from the ``cgf_buf`` enable net, every unit meets timing with more than 1.7 ns of slack
+before placement. The wide units will
+lose a good part of that to wires and to buffering of their high-fanout enables, and only a
+layout run can tell how much. For example, one enable in ``cgf_enc_col``
+(``enc_valid_s3``) loads all 29,790 column remainder flops.
+
+Not yet run
+-----------
+
+``cgf_rxa``, ``cgf_syn`` and ``cgf_itr`` have not been synthesized on their own yet. The
+full build (``make synth``) has been started but has not finished, so there is no figure for
+it here. No layout run (``make pnr-<unit>``) and no gate-level simulation with the macro
+models have been done.

@@ -1,0 +1,77 @@
+# ASAP7 synthesis, static timing and layout through ORFS. These run outside CI.
+STA ?= sta
+
+SYNTH_OUT := $(BUILD)/synth
+SYNTH_UNITS := enc txf bch rxa syn itr buf
+SYNTH_THREADS ?= 2
+SYNTH_MEM_KB ?= 8000000
+SYNTH_TERM_MEM_KB ?= 14000000
+SYNTH_TERM_TIMEOUT ?= 4h
+SYNTH_PNR_MEM_KB ?= 14000000
+
+SYNTH_RAMS := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v \
+	rtl/lib/asap7/cgf_asap7_sp.v rtl/lib/asap7/cgf_asap7_rf.v
+SYNTH_TERM_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_term.f)))
+
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
+SYNTH_WC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz) $(SYNTH_MACRO_LIBS)
+SYNTH_BC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,AO_RVT_FF_nldm_211120.lib.gz \
+	INVBUF_RVT_FF_nldm_220122.lib.gz OA_RVT_FF_nldm_211120.lib.gz SEQ_RVT_FF_nldm_220123.lib \
+	SIMPLE_RVT_FF_nldm_211120.lib.gz) $(SYNTH_MACRO_LIBS)
+
+# ORFS call: $(1) top, $(2) work folder, $(3) files, $(4) include folders, $(5) target and
+# extras, $(6) memory limit in KB, $(7) command prefix
+define orfs_run
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the ORFS flow folder))
+	@mkdir -p $(2)
+	ulimit -v $(6) && $(7) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(2) NUM_CORES=$(SYNTH_THREADS) \
+		CGF_ROOT=$(CURDIR) CGF_TOP=$(1) CGF_FILES="$(addprefix $(CURDIR)/,$(3))" \
+		CGF_INCDIRS="$(addprefix $(CURDIR)/,$(4))" $(5)
+endef
+
+# Timing of a netlist: $(1) top, $(2) work folder
+define sta_run
+	CGF_NETLIST=$(2)/results/asap7/$(1)/base/1_2_yosys.v CGF_TOP=$(1) CGF_SDC=syn/cgf.sdc \
+		CGF_REPORT=$(2)/timing.txt CGF_WC_LIBS="$(SYNTH_WC_LIBS)" CGF_BC_LIBS="$(SYNTH_BC_LIBS)" \
+		$(STA) -no_init -no_splash -threads $(SYNTH_THREADS) -exit syn/sta.tcl > $(2)/sta.log 2>&1 \
+		|| (tail -20 $(2)/sta.log; exit 1)
+	@echo "$(1):"; cat $(2)/timing.txt
+endef
+
+# RAM wrappers and macro models against a reference array, in CI
+TEST_TARGETS += test-asap7-ram
+ASAP7_RAM_SRC := $(SYNTH_RAMS) $(wildcard rtl/lib/asap7/models/*.v) dv/syn/tb_asap7_ram.sv
+
+$(SYNTH_OUT)/ramtest/Vtb_asap7_ram: $(ASAP7_RAM_SRC)
+	@mkdir -p $(SYNTH_OUT)/ramtest
+	$(VERILATOR) --binary --timing --assert -j 2 --top-module tb_asap7_ram -Mdir $(SYNTH_OUT)/ramtest \
+		-o Vtb_asap7_ram -CFLAGS -O1 $(ASAP7_RAM_SRC)
+
+test-asap7-ram: $(SYNTH_OUT)/ramtest/Vtb_asap7_ram
+	$< +verilator+seed+1
+
+.PHONY: synth synth-units test-asap7-ram
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-%:
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,synth,$(SYNTH_MEM_KB))
+	$(call sta_run,cgf_$*,$(SYNTH_OUT)/$*)
+
+# Timing again on the last netlist, after a change to the SDC or syn/sta.tcl
+sta-%:
+	$(call sta_run,$(if $(filter term,$*),cgf_term_top,cgf_$*),$(SYNTH_OUT)/$*)
+
+# The full design keeps its unit hierarchy, so each unit is mapped on its own
+synth:
+	$(call orfs_run,cgf_term_top,$(SYNTH_OUT)/term,$(SYNTH_TERM_FILES),rtl/include rtl/enc rtl/syn rtl/itr,\
+		SYNTH_HIERARCHICAL=1 synth,$(SYNTH_TERM_MEM_KB),timeout $(SYNTH_TERM_TIMEOUT))
+	$(call sta_run,cgf_term_top,$(SYNTH_OUT)/term)
+
+# Stock flow to a routed block at both corners
+pnr-%:
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,finish,$(SYNTH_PNR_MEM_KB))
