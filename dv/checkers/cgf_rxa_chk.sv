@@ -55,9 +55,13 @@ module cgf_rxa_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rxa_par_valid |-> 32'(rxa_par_slot) < CGF_SLOTS && rxa_par_last == (32'(rxa_par_index) == CGF_PAR_WORD_LAST));
 
-  // Nothing leaves while in reset
+  // Nothing leaves while in reset. A reset low from time zero reaches the flops only at the first
+  // clock edge in simulation, so that edge is not checked.
+  logic started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !rxa_first && !rxa_info_valid && !rxa_par_valid);
+  assert property (@(posedge clk) !rst_n && started_q |-> !rxa_first && !rxa_info_valid && !rxa_par_valid);
 
 endmodule
 

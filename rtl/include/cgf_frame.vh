@@ -16,6 +16,7 @@ localparam integer CGF_FWW = 8;
 // FAS and MFAS, frame bytes 0 to 6
 localparam [47:0] CGF_FAS = 48'hF6F6F6282828;
 localparam integer CGF_FAS_BITS = 48;
+localparam integer CGF_FAS_TOL = 2;  // wrong bits of a FAS still good in sync
 localparam integer CGF_MFAS_BYTE = 6;
 
 // Scrambler x^16+x^12+x^3+x+1, seeded at the MFAS byte

@@ -1,8 +1,9 @@
 // FAS search and frame state. Each line word is joined with the one before it, and FAS
 // is compared at every one of the 512 shifts of that window. While hunting we take the
-// lowest matching shift and restart the frame there. Presync and sync only look at the
-// current shift in the expected frame word 0, and the frame word count flies on in every
-// state, so a hunt without a hit keeps the last frame position.
+// lowest exact match and restart the frame there. Presync and sync only count the wrong
+// FAS bits at the current shift in frame word 0 (presync needs none, sync allows up to
+// CGF_FAS_TOL). The frame word count flies on in every state, so a hunt without a hit
+// keeps the last frame position.
 module cgf_rxa_fas (
     clk,
     rst_n,
@@ -26,6 +27,13 @@ module cgf_rxa_fas (
   localparam [ERR_W-1:0] ERR_OOF = 3'd4;
   localparam integer FWORD_LAST_I = CGF_FRAME_WORDS - 1;
   localparam [CGF_FWW-1:0] FWORD_LAST = FWORD_LAST_I[CGF_FWW-1:0];
+  localparam integer GROUP_BITS = 6;
+  localparam integer GROUPS = CGF_FAS_BITS / GROUP_BITS;
+  localparam integer GROUP_W = 3;
+  localparam integer WRONG_W = 6;
+  localparam [WRONG_W-1:0] FAS_TOL = CGF_FAS_TOL[WRONG_W-1:0];
+  localparam integer FAS_LOW_I = CGF_WORD - CGF_FAS_BITS;
+  localparam [SHIFT_W:0] FAS_LOW = FAS_LOW_I[SHIFT_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -85,14 +93,41 @@ module cgf_rxa_fas (
     end
   endgenerate
 
+  // Wrong FAS bits at the locked shift, counted per group
+  function [GROUP_W-1:0] group_ones;
+    input [GROUP_BITS-1:0] bits;
+    integer i;
+    begin
+      group_ones = {GROUP_W{1'b0}};
+      for (i = 0; i < GROUP_BITS; i = i + 1) begin
+        group_ones = group_ones + {{(GROUP_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
+  // The shift is read while the previous word may still be in stage 2. It only moves on a
+  // hunt hit, and the next frame word 0 is a frame later, so the early read is safe.
+  wire [  CGF_FAS_BITS-1:0] fas_seen_s1 = window_s1[{1'b0, rxa_shift_s3}+FAS_LOW+:CGF_FAS_BITS];
+  wire [  CGF_FAS_BITS-1:0] fas_diff_s1 = fas_seen_s1 ^ CGF_FAS;
+  wire [GROUPS*GROUP_W-1:0] fas_wrong_s1;
+  reg  [GROUPS*GROUP_W-1:0] rxa_fas_wrong_s2;
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      assign fas_wrong_s1[g*GROUP_W+:GROUP_W] = group_ones(fas_diff_s1[g*GROUP_BITS+:GROUP_BITS]);
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rxa_valid_s2 <= 1'b0;
     else rxa_valid_s2 <= rxa_valid_s1;
   end
 
   always @(posedge clk) begin
-    rxa_match_s2  <= match_s1;
-    rxa_window_s2 <= window_s1;
+    rxa_match_s2     <= match_s1;
+    rxa_window_s2    <= window_s1;
+    rxa_fas_wrong_s2 <= fas_wrong_s1;
   end
 
   // Lowest matching shift, as a binary tree with leaf 512+o for shift o
@@ -122,7 +157,22 @@ module cgf_rxa_fas (
 
   wire [CGF_FWW-1:0] fword_next = (rxa_fword_s3 == FWORD_LAST) ? {CGF_FWW{1'b0}} : rxa_fword_s3 + 1'b1;
   wire fas_due = fword_next == {CGF_FWW{1'b0}};
-  wire fas_ok = rxa_match_s2[rxa_shift_s3];
+
+  // FAS check at the locked shift
+  function [WRONG_W-1:0] wrong_sum;
+    input [GROUPS*GROUP_W-1:0] counts;
+    integer i;
+    begin
+      wrong_sum = {WRONG_W{1'b0}};
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        wrong_sum = wrong_sum + {{(WRONG_W - GROUP_W) {1'b0}}, counts[i*GROUP_W+:GROUP_W]};
+      end
+    end
+  endfunction
+
+  wire [WRONG_W-1:0] fas_wrong = wrong_sum(rxa_fas_wrong_s2);
+  wire fas_exact = fas_wrong == {WRONG_W{1'b0}};
+  wire fas_good = fas_wrong <= FAS_TOL;
 
   reg [STATE_W-1:0] state_d;
   reg [ERR_W-1:0] err_d;
@@ -141,13 +191,13 @@ module cgf_rxa_fas (
       end
       ST_PRESYNC: begin
         if (fas_due) begin
-          state_d = fas_ok ? ST_SYNC : ST_HUNT;
+          state_d = fas_exact ? ST_SYNC : ST_HUNT;
           err_d   = {ERR_W{1'b0}};
         end
       end
       default: begin
         if (fas_due) begin
-          if (fas_ok) begin
+          if (fas_good) begin
             err_d = {ERR_W{1'b0}};
           end else if (rxa_err_q == ERR_OOF) begin
             err_d   = {ERR_W{1'b0}};

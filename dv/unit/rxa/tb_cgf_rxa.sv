@@ -5,6 +5,7 @@ module tb_cgf_rxa;
   `include "cgf_sched.vh"
 
   localparam int LOF_SMALL = 3;
+  localparam int SYNC_FAS_TOL = 2;
   localparam int FRAME_BITS = CGF_FRAME_WORDS * CGF_WORD;
   localparam int DUTS = 2;
   localparam logic [15:0] SCR_TAPS = 16'hD008;
@@ -131,6 +132,8 @@ module tb_cgf_rxa;
   int n_lag = 0;
   int n_restart = 0;
   int n_presync_fail = 0;
+  int n_fas_tolerated = 0;
+  int n_fas_errored = 0;
   int n_oof_rise = 0;
   int n_oof_fall = 0;
   int n_oom_rise = 0;
@@ -211,6 +214,13 @@ module tb_cgf_rxa;
 
   function automatic void put_fake_fas();
     push_bits({CGF_FAS, 464'b0}, CGF_FAS_BITS);
+  endfunction
+
+  // A flip mask with n distinct FAS bits
+  function automatic logic [47:0] fas_flips(int n);
+    logic [47:0] m = '0;
+    while ($countones(m) < n) m[$urandom_range(47, 0)] = 1'b1;
+    return m;
   endfunction
 
   // One frame: FAS, MFAS and random content, scrambled. fas_flip is XORed into the FAS,
@@ -384,9 +394,10 @@ module tb_cgf_rxa;
     cur.lof = '0;
   endfunction
 
-  function automatic bit fas_at(logic [1023:0] win, int o);
-    if (o != 0 && !m_prev_ok) return 0;
-    return win[511+o-:48] == CGF_FAS;
+  // Wrong FAS bits at shift o, all of them when there is no previous word
+  function automatic int fas_wrong(logic [1023:0] win, int o);
+    if (o != 0 && !m_prev_ok) return CGF_FAS_BITS;
+    return $countones(win[511+o-:48] ^ CGF_FAS);
   endfunction
 
   function automatic void model_word(logic [511:0] word, longint k);
@@ -418,7 +429,7 @@ module tb_cgf_rxa;
       M_PRESYNC: begin
         if (w_inc == 0) begin
           m_err = 0;
-          if (fas_at(win, m_shift)) m_state = M_SYNC;
+          if (fas_wrong(win, m_shift) == 0) m_state = M_SYNC;
           else begin
             m_state = M_HUNT;
             n_presync_fail++;
@@ -427,7 +438,10 @@ module tb_cgf_rxa;
       end
       default: begin
         if (w_inc == 0) begin
-          if (fas_at(win, m_shift)) m_err = 0;
+          int wrong = fas_wrong(win, m_shift);
+          if (wrong > SYNC_FAS_TOL) n_fas_errored++;
+          else if (wrong > 0) n_fas_tolerated++;
+          if (wrong <= SYNC_FAS_TOL) m_err = 0;
           else if (++m_err == 5) begin
             m_err   = 0;
             m_state = M_HUNT;
@@ -832,20 +846,45 @@ module tb_cgf_rxa;
     int mark;
     gen_noise($urandom_range(4000, 1));
     gen_frames(4);
+
+    // Runs of one to four errored FAS, the last one all wrong
     for (int run = 1; run <= 4; run++) begin
-      repeat (run) gen_frame(run == 4 ? {48{1'b1}} : 48'(1) << $urandom_range(47, 0));
+      for (int i = 0; i < run; i++) begin
+        gen_frame(run == 4 && i == 3 ? {48{1'b1}} : fas_flips(i == 0 ? 3 : $urandom_range(47, 3)));
+      end
       gen_frames(2);
     end
+
+    // One or two wrong bits in every FAS, each bit at least once
     for (int b = 0; b < 48; b++) begin
-      gen_frame(48'(1) << b);
-      if (b % 4 == 3) gen_frame();
+      logic [47:0] flip = 48'(1) << b;
+      if (b % 2 == 1) while ($countones(flip) < 2) flip |= fas_flips(1);
+      gen_frame(flip);
     end
+
+    // Tolerated FAS between errored ones restart the count
+    for (int i = 0; i < 3; i++) begin
+      repeat (4) gen_frame(fas_flips(3));
+      gen_frame(fas_flips(i == 0 ? 0 : i));
+    end
+    repeat (4) gen_frame(fas_flips(3));
+    gen_frames(2);
     run_stream(GAP_SPREAD, 0);
     require(n_oof_fall == 1 && n_oof_rise == 0,
-            "errored FAS below the count must not drop the frame");
+            "FAS errors below the count must not drop the frame");
+    require(n_fas_errored == 26 && n_fas_tolerated == 50, $sformatf(
+            "%0d errored and %0d tolerated FAS seen in sync, expected 26 and 50",
+            n_fas_errored,
+            n_fas_tolerated
+            ));
 
-    // Five errored FAS
-    repeat (5) gen_frame(48'(3) << $urandom_range(46, 0));
+    // Four errored FAS hold the frame, the fifth drops it
+    repeat (4) gen_frame(fas_flips(3));
+    run_stream(GAP_SPREAD, 0);
+    require(n_oof_rise == 0 && !cur.oof, "four errored FAS at three wrong bits dropped the frame");
+    gen_frame(fas_flips(3));
+    run_stream(GAP_SPREAD, 0);
+    require(n_oof_rise == 1 && cur.oof, "fifth errored FAS did not drop the frame");
     gen_frames(5);
     run_stream(GAP_SPREAD, 0);
     require(n_oof_rise == 1 && n_oof_fall == 2 && !cur.oof && !cur.oom,
@@ -943,8 +982,7 @@ module tb_cgf_rxa;
       int r = $urandom_range(99, 0);
       if (r < 4) gen_noise($urandom_range(2000, 1));
       else if (r < 7) gen_frame('0, -1, $urandom_range(FRAME_BITS - 1, 1));
-      else if (r < 12)
-        repeat ($urandom_range(6, 1)) gen_frame(48'($urandom) << $urandom_range(40, 0));
+      else if (r < 12) repeat ($urandom_range(6, 1)) gen_frame(fas_flips($urandom_range(5, 1)));
       else if (r < 16) gen_frame('0, $urandom_range(FRAME_BITS - 49, 48));
       else if (r < 19) begin
         reset_here($urandom_range(4, 1));
