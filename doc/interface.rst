@@ -24,7 +24,7 @@ Clock and resets
      - 1
      - Datapath reset, active low, asserted asynchronously and released through ``cgf_rst_sync``.
 
-While ``rst_n`` is low and for the synchronizer depth after its release, ``s_axis_tready``, ``tx_line_valid`` and ``m_axis_tvalid`` are low and ``rx_line_valid`` and ``tx_line_req`` are ignored. The first line word accepted after reset is the one that arrives in the first cycle in which the synchronized reset is high. That word and the following ones start the aligner's hunt.
+While ``rst_n`` is low and for the three cycles of the reset synchronizer after its release, ``s_axis_tready``, ``tx_line_valid`` and ``m_axis_tvalid`` are low and ``rx_line_valid`` and ``tx_line_req`` are ignored. The first line word accepted after reset is the one that arrives in the first cycle in which the synchronized reset is high. That word and the following ones start the aligner's hunt.
 
 Line receive
 ------------
@@ -124,7 +124,7 @@ Client receive (AXI4-Stream without TREADY, terminal build)
    * - ``m_axis_tvalid``
      - out
      - 1
-     - One corrected info word, exactly ``CGF_D_RX`` cycles after the ``rx_line_valid`` cycle of the line word that held its first lane.
+     - One corrected info word, exactly ``CGF_D_RX`` cycles after the ``rx_line_valid`` cycle of the line word that held its first lane (see below for a bit offset).
    * - ``m_axis_tdata``
      - out
      - 512
@@ -141,6 +141,8 @@ Client receive (AXI4-Stream without TREADY, terminal build)
      - out
      - 1
      - Out of frame: the aligner was not in frame when the word's first lane arrived.
+
+The line word that held the first lane is counted after alignment. The aligner rebuilds each frame word from the received word that holds its last bit and the one before. At bit offset 0 the two are the same word. At any other offset the reference is the received word that completes the aligned word holding the first lane, which is one received word after the one where that lane began.
 
 Every line word that arrives carries zero or one info word start. The output carries exactly one word for each start, so the output word count equals the input word count for every block and in every state.
 
@@ -282,7 +284,9 @@ The frame state works on line words as follows.
      - Sync if FAS is exact at the same shift, otherwise hunt from the next line word.
    * - Sync
      - Frame word 0
-     - A FAS with any of its 48 bits wrong is errored. The fifth errored FAS in a row gives hunt.
+     - A FAS with more than ``CGF_FAS_TOL`` (2) of its 48 bits wrong at the current shift is errored, and any other FAS clears the count. The fifth errored FAS in a row gives hunt.
+
+Only sync tolerates wrong bits, and hunt and presync need an exact FAS. For example, in sync four FAS with three wrong bits each, then one with two, then four more with three keep the frame, and one more errored FAS after them gives hunt.
 
 The frame word counter counts line words modulo 255 in every state, so while hunting it keeps the last frame position. After reset the first line word accepted is frame word 0 at shift 0. A hunt hit restarts the counter at frame word 0. When that hit is at a different shift or frame position, we call it a frame slip. ``sts_oof`` is high whenever the state is not sync.
 

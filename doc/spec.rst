@@ -128,7 +128,7 @@ The scrambler is the G.709 frame-synchronous scrambler, x^16+x^12+x^3+x+1. Its s
 
 The keystream starts with the bytes FF FF 0F 09 F6 36 C7 94, so an MFAS of 0x00 is sent as 0xFF. The FAS bytes are sent unscrambled. Everything else in the frame is scrambled, the FEC area included. Parity is computed on the unscrambled data, and the receiver descrambles with the same sequence before anything else sees the words.
 
-``cgf_rxa`` finds FAS at any of the 512 bit offsets. A hunt hit moves to presync, and an exact FAS at the same position one frame later gives sync. In sync a FAS with any of its 48 bits wrong is errored, and the fifth errored FAS in a row returns to hunt (OOF). LOF is declared after ``CGF_LOF_FRAMES`` frames (2568 by default, about 3 ms) out of frame in a row and cleared after as many in frame. Multiframe alignment is gained when two MFAS values in a row increment by one and lost after five mismatches in a row. The exact rules, including what happens in the cycle of a change, are in the aligner section of the interface page.
+``cgf_rxa`` finds FAS at any of the 512 bit offsets. A hunt hit moves to presync, and an exact FAS at the same position one frame later gives sync. In sync a FAS is errored only when more than two of its 48 bits are wrong, and the fifth errored FAS in a row returns to hunt (OOF). The two bits are allowed so that line errors which the FEC corrects do not drop the frame. At the decoding threshold (input BER 3.76e-3) a FAS has a wrong bit in about 16.5% of frames, so an exact match would see five in a row about once in 8,000 frames. Three or more wrong bits occur in about 8e-4 of frames, and five such FAS in a row in about 3e-16. Hunt and presync still need an exact FAS, because a tolerant search would lock on payload. LOF is declared after ``CGF_LOF_FRAMES`` frames (2568 by default, about 3 ms) out of frame in a row and cleared after as many in frame. Multiframe alignment is gained when two MFAS values in a row increment by one and lost after five mismatches in a row. The exact rules, including what happens in the cycle of a change, are in the aligner section of the interface page.
 
 Blocks and slots
 ----------------
@@ -364,7 +364,7 @@ Receive path and latency
 
 ``cgf_rxa`` turns the raw line words into aligned, descrambled words with a fixed delay (``CGF_RXA_LAT``). It packs the information lanes into info words tagged with block slot, word index, frame start and sync, and the FEC lanes into parity words. ``cgf_buf`` writes every info word into a circular buffer of 5,736 words (three banks of 1,912) at a free-running write pointer. The read trails the write by 1,912 to 3,824 words, so it is always in another bank, and a frame slip can never make a write collide with a read. The slot and word index of a word only select the bitmap.
 
-Info word i leaves exactly ``CGF_D_RX`` = 5,816 cycles after the ``rx_line_valid`` cycle of the line word that held its first lane, with its block's flips XORed in if the block was decoded. A word is complete long before then, so the output pacing is the input pacing delayed by D_RX, and the output word count equals the input word count for every block by construction. D_RX is one constant for all modes and states.
+Info word i leaves exactly ``CGF_D_RX`` = 5,816 cycles after the ``rx_line_valid`` cycle of the line word that held its first lane (at a bit offset, the received word that completes the aligned word holding that lane), with its block's flips XORed in if the block was decoded. A word is complete long before then, so the output pacing is the input pacing delayed by D_RX, and the output word count equals the input word count for every block by construction. D_RX is one constant for all modes and states.
 
 Block latency is measured from a block's last input word to its first output word. It equals D_RX minus the block's arrival span, the time from the block's first line word (line word 0 of its first frame) to its last input word (line word 3057, carrying parity word 117). Only the gearbox sets the span.
 
