@@ -30,8 +30,13 @@ module cgf_txf_chk #(
   a_ready_needs_request :
   assert property (@(posedge clk) s_axis_tready |-> tx_line_req && rst_n);
 
+  // A reset low from time zero reaches the flops only at the first clock edge in simulation, so
+  // that edge is not checked
+  logic started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !tx_line_valid);
+  assert property (@(posedge clk) !rst_n && started_q |-> !s_axis_tready && !tx_line_valid);
 
   a_info_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) txf_info_valid |-> req_hist_q[0]);

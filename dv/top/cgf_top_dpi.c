@@ -1,0 +1,102 @@
+/* Top testbench helpers on the reference model: raw receive words and line positions of errors */
+#include <stdlib.h>
+#include <string.h>
+
+#include "cgf_model.h"
+#include "svdpi.h"
+
+/* Verilator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FRAME_BYTES (CGF_FRAME_WORDS * CGF_WORD_BYTES)
+
+/* Byte 0 of a 512-bit vector is its top byte */
+static void vec_to_bytes(const svBitVecVal *vec, uint8_t *bytes) {
+  int k;
+  for (k = 0; k < CGF_WORD_BYTES; k++) bytes[k] = (uint8_t)(vec[15 - k / 4] >> (24 - 8 * (k % 4)));
+}
+
+static void bytes_to_vec(const uint8_t *bytes, svBitVecVal *vec) {
+  int k;
+  for (k = 0; k < 16; k++) vec[k] = 0;
+  for (k = 0; k < CGF_WORD_BYTES; k++) vec[15 - k / 4] |= (svBitVecVal)bytes[k] << (24 - 8 * (k % 4));
+}
+
+/* Descrambled, uncorrected info words of aligned line words */
+
+typedef struct {
+  long words;
+  uint8_t frame[FRAME_BYTES];
+  uint8_t info[CGF_FRAME_INFO_WORDS][CGF_WORD_BYTES];
+  int ready;
+  int next;
+} raw_rx;
+
+void *cgf_top_raw_new(void) {
+  raw_rx *raw = (raw_rx *)calloc(1, sizeof(*raw));
+  if (!raw) abort();
+  cgf_init();
+  return raw;
+}
+
+void cgf_top_raw_free(void *handle) { free(handle); }
+
+void cgf_top_raw_push(void *handle, const svBitVecVal *line) {
+  raw_rx *raw = (raw_rx *)handle;
+  long in_frame = raw->words % CGF_FRAME_WORDS;
+  int s;
+  int k;
+
+  vec_to_bytes(line, raw->frame + in_frame * CGF_WORD_BYTES);
+  raw->words++;
+  if (in_frame != CGF_FRAME_WORDS - 1) return;
+
+  cgf_scramble_frame(raw->frame);
+  for (s = 0; s < CGF_FRAME_INFO_WORDS; s++)
+    for (k = 0; k < 4; k++) {
+      int lane = 4 * s + k;
+      const uint8_t *src =
+          raw->frame + (lane / CGF_INFO_LANES) * CGF_FROW_BYTES + (lane % CGF_INFO_LANES) * CGF_LANE_BYTES;
+      memcpy(raw->info[s] + k * CGF_LANE_BYTES, src, CGF_LANE_BYTES);
+    }
+  raw->ready = CGF_FRAME_INFO_WORDS;
+  raw->next = 0;
+}
+
+/* Words of a frame become available once its last line word is pushed */
+int cgf_top_raw_pop(void *handle, svBitVecVal *data) {
+  raw_rx *raw = (raw_rx *)handle;
+  if (raw->next >= raw->ready) return 0;
+  bytes_to_vec(raw->info[raw->next++], data);
+  return 1;
+}
+
+/* Line bit of array position (row, col), counted from the first bit of the block's first frame */
+long long cgf_top_line_bit(int row, int col) {
+  long n;
+  cgf_init();
+  if (row < 0 || row >= CGF_ROWS || col < 0 || col >= CGF_COLS) return -1;
+  n = cgf_pos_code(row, col);
+  return n < 0 ? -1 : cgf_code_line_bit(n);
+}
+
+/* Seeded error pattern of one block as line bits, kept until the next call */
+
+static cgf_pattern block_pattern;
+
+int cgf_top_block_errors(long long seed, int block, double ber) {
+  cgf_init();
+  cgf_pattern_block(&block_pattern, (uint64_t)seed, block, ber);
+  return block_pattern.count;
+}
+
+long long cgf_top_block_error_bit(int index) {
+  if (index < 0 || index >= block_pattern.count) return -1;
+  return cgf_code_line_bit(cgf_pos_code(block_pattern.row[index], block_pattern.col[index]));
+}
+
+#ifdef __cplusplus
+}
+#endif
