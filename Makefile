@@ -15,7 +15,7 @@ all: ci
 ci: lint test elab mutants
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := enc txf bch rxa
+MUTANT_UNITS := enc txf bch rxa syn buf itr
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
@@ -33,7 +33,7 @@ lint-term:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/term.log -p 'read_slang $(INC) -F $(TERM_F) --top cgf_term_top; script syn/elab_check.ys'
+	$(YOSYS) -q -l $(BUILD)/elab/term.log -p 'read_slang $(INC) -f $(TERM_F) --top cgf_term_top; script syn/elab_check.ys'
 	@echo "elab: passed"
 
 mutants:
