@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. Every finding below has a fix in the specification. No test covering these findings has been written yet, so every entry in the last column is the planned test.
+The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. Every finding below has a fix in the specification. The last column names the make target and run that covers it. An entry marked not yet written is a planned test, and an entry marked not built belongs to a unit that does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -16,12 +16,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Block b's information ends in line word 2035 and block b+1's starts in line word 2040. A single handoff at frame row 32, FEC lane 7 (line word 2101) lets the first words of block b+1 overwrite b's column syndromes and rows 0 to 30, on every block.
      - critical
      - Handoff in two steps: information columns and rows 0 to 886 at the end of b's information, rows 887 to 985 and columns 993 to 1022 after the last row parity bit (FEC lane 7, not lane 6). A third strobe loads the parity rows at the last input word.
-     - test-syn back-to-back, test-top random-ber (not yet written)
+     - test-syn (consecutive blocks overlapping each other's handoffs, every syndrome at A, B and C), test-top (ber-threshold, ber-above)
    * - DR2
      - With the gap placement redrawn every period, block spans differ by up to 238 cycles (4,366 and 4,604, for example). No D_RX gives the long block its decode budget and still meets 1,536 cycles on the short one, and block latencies differ.
      - critical
      - The gearbox envelope is pinned: one placement per run, repeated every period, and jitter of at most J per word. The half-pass budget went from 96 to 88 cycles.
-     - test-top placements, test-top jitter (not yet written)
+     - test-top (clean-spread, clean-short, clean-long, clean-random, jitter: block latency identical within each run)
    * - DR3
      - A far-end restart re-frames at another phase of a bunched gap pattern. The arrival span changes by up to 119 cycles, and the block latency with it.
      - critical
@@ -31,66 +31,66 @@ The architecture was reviewed before design work by reviewers who had no part in
      - In line loopback the receiver reaches a block boundary up to about 64 cycles after the transmitter. A mode write in that window switches the receiver one block early. It super-FEC decodes an RS block, where a random syndrome decodes with a probability of about 0.17, and miscorrects about 164 rows of clean data.
      - critical
      - Mode changes commit at a given block on each side, and a register reset keeps the active mode. The block number was later replaced by the in-band announcement (R3), and the reset rule by R2.
-     - test-top mode-change (not yet written)
+     - test-top mode-change (not built: FEC mode change and register file)
    * - DR5
      - The client misses info slot 100 and zeros are sent there. Client word 238 then lands in slot 0 of the next frame, and every later frame is off by one info word.
      - critical
      - The client word marked as frame start always goes to info slot 0. Unmarked words offered before it are discarded and counted, so the client is realigned within one frame.
-     - test-txf underrun-realign (not yet written)
+     - test-txf (underrun, early and late frame start, realignment within one frame)
    * - DR6
      - A reset during block X's readout leaves X's flips in its bitmap. The next block in that slot decodes cleanly, yet its readout applies X's flips without a flag. Random SRAM contents at power-up do the same.
      - critical
      - Row pass 1 writes every tile without a read, with the masks of tile row 30 held across the split of the pass. The readout applies only the bitmap of a decoded block.
-     - test-buf reset-readout, test-buf power-up (not yet written)
+     - test-buf (seed 4: reset during a decoded readout, then a clean block, RAMs random at start in every run)
    * - DR7
      - A resync that starts a block about 60 words early puts the buffer write on the same one-port macro as the read, when the buffer is addressed by block slot.
      - critical
      - Free-running write pointer over 5,736 words in three banks. The read trails by 1,912 to 3,824 words, so it is always in another bank. Slot tags select only the bitmap.
-     - test-buf resync (not yet written)
+     - test-buf (seed 5: block started 60 words early, bank assertion)
    * - DR8
      - An info word with its first three lanes in line word 59 and its last lane in line word 63 completes up to 123 cycles after its first lane with bunched gaps. Releasing words at completion needs a 124-word FIFO on the regenerator's transmit side and gives a varying delay.
      - critical
      - Info word i leaves D_RX after the line word holding its first lane, and the transmitter takes a word at the line slot of its first lane.
-     - test-buf fixed-delay, test-regen fixed-delay (not yet written)
+     - test-buf (delay of every word, including the word that straddles line words 59 to 63), test-top (delay of every word), regenerator not built
    * - DR9
      - Column 5 undoes three tentative flips (rows 100, 200 and 300) and then corrects three new errors (rows 40, 500 and 700). With all 16 columns of a group like that, one group carries 96 flips, not 48.
      - major
      - The flip-matrix builder, the bitmap masks and the accumulator inputs are sized for three undos and three flips per column.
-     - test-itr full-group (not yet written)
+     - test-itr (undo and veto: three undos on all 16 lanes of one group, 96 events)
    * - DR10
      - A column pass reads the previous pass's record of group i in the same cycle as it writes the record of a group issued some stages earlier. A one-port store cannot do both.
      - minor
      - A 1R1W record store, or two one-port sets alternating by pass.
-     - test-rvt records (not yet written)
+     - test-rvt records (not built: cgf_rvt)
    * - R1
      - ``rst_n`` falls between clock edges while the register side is sampling a datapath status. The datapath flops clear at once, so the register side captures a mix of old and cleared bits, or a spurious edge sets a sticky status. A ``presetn`` assertion corrupts the datapath's view of its controls the same way.
      - critical
      - Every reset request is synchronized. Signals crossing between the two reset domains are held from the synchronized request until after release, and the internal reset asserts a few clocks after the request.
-     - test-top reset-alone, test-csr reset-alone (not yet written)
+     - test-top reset-alone, test-csr reset-alone (not built: register file)
    * - R2
      - The link runs RS. A datapath reset alone clears the active-mode flop to its default, super-FEC, while the far end keeps sending RS, so the receiver decodes RS frames as super-FEC blocks until software acts.
      - critical
      - The active FEC mode and bypass are held in flops that are reset only when both resets are asserted together.
-     - test-top datapath-reset-mode (not yet written)
+     - test-top datapath-reset-mode (not built: register file)
    * - R3
      - Software at the two ends of a link writes the switch block number (MFAS[7:3]) at different times. The number repeats every multiframe (32 blocks, about 0.3 ms), so a write that lands just after that block began at one end and just before it at the other makes the ends switch 32 blocks apart.
      - critical
      - The transmitter announces the next mode and the blocks left until the switch in-band, in frame row 0, byte 13 of every frame, for at least one multiframe. The receiver switches on the announced block when at least 5 of a block's 8 frames agree.
-     - test-top mode-change (not yet written)
+     - test-top mode-change (not built: FEC mode change and register file)
    * - R4
      - A frame loss stops block b's decode in row pass 1 after some group. The accumulators still hold the partial sums of the groups issued, and the next block's row pass 1 adds onto them, so every column syndrome it folds is wrong and the next block is miscorrected.
      - critical
      - The first group of every half-pass loads the accumulators as if they were zero. Revert marks and the clean snapshot are cleared at the start of row pass 1.
-     - test-itr abandon, test-top lof-mid-block (not yet written)
+     - test-itr (cut in row pass 1 followed by a clean and a correctable block), test-top (lof-mid-block)
    * - R5
      - After a super-FEC to RS change, the FEC area of frame rows 0 to 17 of the first RS block holds the last super-FEC block's parity. RS decoding is skipped there, so errors in those 18 frame rows reach the client uncorrected and unflagged.
      - major
      - Words of those frame rows carry the not-corrected flag, and their RS codewords are counted as uncorrectable.
-     - test-top sfec-to-rs (not yet written)
+     - test-top sfec-to-rs (not built: cgf_rs)
    * - R6
      - With the slot taken as the block number mod 3, block 30 and the next multiframe's block 0 both use slot 0, two blocks (64 frame rows) apart. A bitmap is live for about 80 frame rows, so the later block's row pass 1 overwrites block 30's bitmap before its readout and parity count end.
      - critical
      - The slot comes from a modulo-3 counter that advances at every block start.
-     - test-rxa slot-wrap, test-top multiframe-wrap (not yet written)
+     - test-rxa (wrap: 276 frames across the MFAS wrap, slot of every block start)
 
 The first review also checked, and found to hold: the lane and bit arithmetic, the information-bit mapping with the 154 virtual zeros, the Horner accumulator algebra (checked numerically in GF(2^10)), the bank schedule of the bitmap tiles including the partial last tile row and column, the equivalence of the deferred undo with reverting at the end of the row pass, the 17-column parity update rate, three slots and three bitmaps, the 88-cycle half-pass, the RS decoder throughput, timing at 3.125 ns once pipelined, and the overhead (60,270 parity bits in a 65,536-bit FEC area). Its cost estimate is roughly 1.5 million cells, so the design is synthesized hierarchically. The three bitmaps need 384 fakeram7_64x256 macros, half filled, because each bank must deliver 1024 bits per access and holds only 32 tiles.
