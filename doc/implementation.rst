@@ -200,28 +200,37 @@ with ``make synth-<unit>``.
      - 11
      - +2,446 (12 levels)
    * - ``cgf_buf``
-     - 910,674
-     - 58,949
+     - 913,995
+     - 60,865
      - 427
-     - -1,793
-     - ``buf_ro_col0_s4`` in the readout to ``ce_in`` of the bitmap macros
+     - +1,736
+     - ``itr_flip_group`` to the tile masks ``buf_flp_mask_q`` in the flip merger
      - 18
-     - same path
+     - +2,123 (18 levels)
 
-The ``cgf_buf`` failure is a net, not logic depth. The 17 levels up to the bank enable
-take 758 ps, and then one OR3 cell drives ``ce_in`` of all 128 macros of a bitmap
-(640 fF) and takes 4.1 ns. Synthesis does not buffer nets into macro pins, so this figure
-is pessimistic, but the 128 macros of a bitmap will also be spread over a large area, so a
-buffered tree with long wires is still a risk at 3,125 ps. Registering the bank enable,
-write enable and address near each bank takes the logic cone off that net.
+In the first ``cgf_buf`` run one OR3 cell drove ``ce_in`` of all 128 macros of a bitmap
+(640 fF), and the path from ``buf_ro_col0_s4`` failed by 1,793 ps. Synthesis does not
+buffer nets into macro pins, and a buffered tree over 128 macros spread across the die
+would still be slow, so we now register the port controls next to each bank. A bitmap bank
+(``cgf_buf_bank``) takes its enable, write enable, address and clear flag from its own flops,
+one cycle after the bitmap schedule, and each flop drives only the four macros of its bank.
+The schedule runs one cycle earlier for flip updates, which leave ``cgf_buf_flips``
+unregistered, so the macro accesses fall in the same cycles as before. The three delay
+banks register their controls and the write entry in the same way. This adds two cycles to
+the read pipeline, and they are taken out of the pacing delay, so ``buf_out_valid`` still
+follows ``rxa_first`` by exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` cycles.
+
+``cgf_buf_bank`` carries ``keep_hierarchy``. The 32 bank controls of a bitmap are logically
+equal, and without the module boundary synthesis merges their flops back into one. The
+worst flop-to-flop path of ``cgf_buf`` is now the readout fetch decision into the enable
+flop of a bank, which has 2,123 ps of slack before placement.
 
 Hold is met at the fast corner in every unit above with ideal clocks. The tightest hold check
 is the read address of the parity ring in ``cgf_enc``, which comes straight from the
 ``txf_par_index`` port and meets the 50 ps macro hold time with no slack to spare. Hold
 repair in the layout run has to cover it.
 
-Apart from the ``cgf_buf`` enable net, every unit meets timing with more than 1.7 ns of slack
-before placement. The wide units will
+Every unit above meets timing with more than 1.7 ns of slack before placement. The wide units will
 lose a good part of that to wires and to buffering of their high-fanout enables, and only a
 layout run can tell how much. For example, one enable in ``cgf_enc_col``
 (``enc_valid_s3``) loads all 29,790 column remainder flops.

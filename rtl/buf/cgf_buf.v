@@ -46,8 +46,9 @@ module cgf_buf (
   localparam integer LINE_W = $clog2(CGF_TILE);
   localparam integer MASK_W = CGF_NTILE * CGF_TILE * CGF_TILE;
 
-  // Cycles from the pacing pulse to buf_out_valid
-  localparam integer RD_PIPE = 10;
+  // Cycles from the pacing pulse to buf_out_valid, two of them for the registered bank
+  // controls of the delay buffer and the bitmaps
+  localparam integer RD_PIPE = 12;
   localparam integer PACE_DELAY = CGF_D_RX - CGF_RXA_LAT - RD_PIPE;
 
   input wire clk;
@@ -153,21 +154,21 @@ module cgf_buf (
   /* verilator lint_on UNUSEDSIGNAL */
 
   cgf_buf_flips u_flips (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .itr_flip_valid (itr_flip_valid),
-      .itr_flip_col   (itr_flip_col),
-      .itr_flip_first (itr_flip_first),
-      .itr_flip_group (itr_flip_group),
-      .itr_flip_slot  (itr_flip_slot),
-      .itr_flip_map   (itr_flip_map),
-      .buf_flp_upd_q  (buf_upd),
-      .buf_flp_slot_q (buf_upd_slot),
-      .buf_flp_first_q(buf_upd_first),
-      .buf_flp_col_q  (buf_upd_col),
-      .buf_flp_pair_q (buf_upd_pair),
-      .buf_flp_mask_q (buf_upd_mask),
-      .buf_flp_lonely (buf_upd_lonely)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .itr_flip_valid   (itr_flip_valid),
+      .itr_flip_col     (itr_flip_col),
+      .itr_flip_first   (itr_flip_first),
+      .itr_flip_group   (itr_flip_group),
+      .itr_flip_slot    (itr_flip_slot),
+      .itr_flip_map     (itr_flip_map),
+      .buf_flp_upd      (buf_upd),
+      .buf_flp_upd_slot (buf_upd_slot),
+      .buf_flp_upd_first(buf_upd_first),
+      .buf_flp_upd_col  (buf_upd_col),
+      .buf_flp_upd_pair (buf_upd_pair),
+      .buf_flp_mask_q   (buf_upd_mask),
+      .buf_flp_lonely   (buf_upd_lonely)
   );
 
   // Bitmaps, one per slot

@@ -1,8 +1,9 @@
 // Flip bitmap of one block slot: 32 one-port banks of 32 tiles, tile (I,J) in bank
 // (I+J) mod 32 at word I, bit 32y+x for row 32I+y and column 32J+x.
-// A pair update reads all banks in its first cycle and writes the XOR back in the next
-// (row pass 1 writes without reading). A readout fetch reads tile row I from every bank
-// and returns row y of each tile, still in bank order.
+// The port schedule runs one cycle ahead of the banks, which register their own controls.
+// A pair update reads all banks in the cycle after its request and writes the XOR back in
+// the next (row pass 1 writes without reading). A readout fetch reads tile row I from every
+// bank and returns row y of each tile two cycles later, still in bank order.
 module cgf_buf_bitmap (
     clk,
     rst_n,
@@ -77,6 +78,13 @@ module cgf_buf_bitmap (
     end
   end
 
+  // Line select follows the fetch to its read data
+  reg [LINE_W-1:0] buf_bm_line_s2;
+
+  always @(posedge clk) begin
+    buf_bm_line_s2 <= buf_bm_line_q;
+  end
+
   // Banks
   genvar b;
   generate
@@ -92,23 +100,21 @@ module cgf_buf_bitmap (
 
       // Read data goes through one XOR straight into the write port of the next cycle, so the
       // next pair's read two cycles after ours never meets our write.
-      wire [TILE_BITS-1:0] buf_bm_mask = buf_bm_upd_mask[b*TILE_BITS+:TILE_BITS];
-      wire [TILE_BITS-1:0] buf_bm_old = buf_bm_wr_first_q ? {TILE_BITS{1'b0}} : buf_bm_rdata;
-      wire [TILE_BITS-1:0] buf_bm_wdata = buf_bm_mask ^ buf_bm_old;
-
-      cgf_ram_1p #(
+      cgf_buf_bank #(
           .DEPTH(CGF_NTILE),
           .WIDTH(TILE_BITS)
-      ) u_ram (
-          .clk      (clk),
-          .ram_en   (buf_bm_fetch || buf_bm_upd_rd || buf_bm_upd_wr),
-          .ram_we   (buf_bm_upd_wr),
-          .ram_addr (buf_bm_addr),
-          .ram_wdata(buf_bm_wdata),
-          .ram_rdata(buf_bm_rdata)
+      ) u_bank (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .buf_bk_en   (buf_bm_fetch || buf_bm_upd_rd || buf_bm_upd_wr),
+          .buf_bk_we   (buf_bm_upd_wr),
+          .buf_bk_clear(buf_bm_wr_first_q),
+          .buf_bk_addr (buf_bm_addr),
+          .buf_bk_mask (buf_bm_upd_mask[b*TILE_BITS+:TILE_BITS]),
+          .buf_bk_rdata(buf_bm_rdata)
       );
 
-      assign buf_bm_row[b*CGF_TILE+:CGF_TILE] = buf_bm_rdata[buf_bm_line_q*CGF_TILE+:CGF_TILE];
+      assign buf_bm_row[b*CGF_TILE+:CGF_TILE] = buf_bm_rdata[buf_bm_line_s2*CGF_TILE+:CGF_TILE];
     end
   endgenerate
 

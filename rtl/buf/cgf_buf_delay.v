@@ -133,23 +133,44 @@ module cgf_buf_delay (
     buf_dly_wr_index,
     buf_dly_wr_data
   };
+  reg [ENT_W-1:0] buf_dly_wentry_s1;
   wire [ENT_W-1:0] buf_dly_rentry[0:BANKS-1];
 
+  always @(posedge clk) begin
+    if (buf_dly_wr) buf_dly_wentry_s1 <= buf_dly_wentry;
+  end
+
+  // Each bank registers its own port controls, one cycle after the pointers
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire buf_dly_bank_wr = buf_dly_wr && (buf_dly_wbank_q == b);
       wire buf_dly_bank_rd = buf_dly_go && (buf_dly_rbank_q == b);
+      reg buf_dly_en_s1;
+      reg buf_dly_we_s1;
+      reg [OFF_W-1:0] buf_dly_addr_s1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          buf_dly_en_s1   <= 1'b0;
+          buf_dly_we_s1   <= 1'b0;
+          buf_dly_addr_s1 <= {OFF_W{1'b0}};
+        end else begin
+          buf_dly_en_s1   <= buf_dly_bank_wr || buf_dly_bank_rd;
+          buf_dly_we_s1   <= buf_dly_bank_wr;
+          buf_dly_addr_s1 <= buf_dly_bank_wr ? buf_dly_woff_q : buf_dly_roff_q;
+        end
+      end
 
       cgf_ram_1p #(
           .DEPTH(CGF_BLK_INFO_WORDS),
           .WIDTH(ENT_W)
       ) u_ram (
           .clk      (clk),
-          .ram_en   (buf_dly_bank_wr || buf_dly_bank_rd),
-          .ram_we   (buf_dly_bank_wr),
-          .ram_addr (buf_dly_bank_wr ? buf_dly_woff_q : buf_dly_roff_q),
-          .ram_wdata(buf_dly_wentry),
+          .ram_en   (buf_dly_en_s1),
+          .ram_we   (buf_dly_we_s1),
+          .ram_addr (buf_dly_addr_s1),
+          .ram_wdata(buf_dly_wentry_s1),
           .ram_rdata(buf_dly_rentry[b])
       );
     end
@@ -157,30 +178,36 @@ module cgf_buf_delay (
 
   // Read data select
   reg              buf_dly_rd_s1;
+  reg              buf_dly_rd_s2;
   reg [BANK_W-1:0] buf_dly_rbank_s1;
+  reg [BANK_W-1:0] buf_dly_rbank_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_dly_rd_s1 <= 1'b0;
+      buf_dly_rd_s2 <= 1'b0;
       buf_dly_rbank_s1 <= {BANK_W{1'b0}};
+      buf_dly_rbank_s2 <= {BANK_W{1'b0}};
       buf_dly_rd_valid_q <= 1'b0;
     end else begin
       buf_dly_rd_s1 <= buf_dly_go;
+      buf_dly_rd_s2 <= buf_dly_rd_s1;
       if (buf_dly_go) buf_dly_rbank_s1 <= buf_dly_rbank_q;
-      buf_dly_rd_valid_q <= buf_dly_rd_s1;
+      buf_dly_rbank_s2   <= buf_dly_rbank_s1;
+      buf_dly_rd_valid_q <= buf_dly_rd_s2;
     end
   end
 
-  wire [ENT_W-1:0] buf_dly_rentry_s1 = buf_dly_rentry[buf_dly_rbank_s1];
+  wire [ENT_W-1:0] buf_dly_rentry_s2 = buf_dly_rentry[buf_dly_rbank_s2];
 
   always @(posedge clk) begin
-    if (buf_dly_rd_s1) begin
-      buf_dly_rd_data_q  <= buf_dly_rentry_s1[ENT_DATA+:CGF_WORD];
-      buf_dly_rd_index_q <= buf_dly_rentry_s1[ENT_INDEX+:CGF_IWW];
-      buf_dly_rd_slot_q  <= buf_dly_rentry_s1[ENT_SLOT+:SLOT_W];
-      buf_dly_rd_base_q  <= buf_dly_rentry_s1[ENT_BASE+:BASE_W];
-      buf_dly_rd_sof_q   <= buf_dly_rentry_s1[ENT_SOF];
-      buf_dly_rd_sync_q  <= buf_dly_rentry_s1[ENT_SYNC];
+    if (buf_dly_rd_s2) begin
+      buf_dly_rd_data_q  <= buf_dly_rentry_s2[ENT_DATA+:CGF_WORD];
+      buf_dly_rd_index_q <= buf_dly_rentry_s2[ENT_INDEX+:CGF_IWW];
+      buf_dly_rd_slot_q  <= buf_dly_rentry_s2[ENT_SLOT+:SLOT_W];
+      buf_dly_rd_base_q  <= buf_dly_rentry_s2[ENT_BASE+:BASE_W];
+      buf_dly_rd_sof_q   <= buf_dly_rentry_s2[ENT_SOF];
+      buf_dly_rd_sync_q  <= buf_dly_rentry_s2[ENT_SYNC];
     end
   end
 

@@ -1,7 +1,9 @@
 // Flip merger for the bitmaps. Groups 2P and 2P+1 of a half-pass cover tile row P (row
 // pass) or tile column P (column pass). Each group is rotated on arrival so that tile n lands
 // in bank (n + P) mod 32, the even group is held until its partner arrives, and the pair
-// becomes 32 tile masks, transposed for a column pass.
+// becomes 32 tile masks, transposed for a column pass. The update request leaves in the
+// cycle the odd group arrives, one cycle ahead of its registered masks, so that the bitmap
+// can register its bank controls in between.
 module cgf_buf_flips (
     clk,
     rst_n,
@@ -11,11 +13,11 @@ module cgf_buf_flips (
     itr_flip_group,
     itr_flip_slot,
     itr_flip_map,
-    buf_flp_upd_q,
-    buf_flp_slot_q,
-    buf_flp_first_q,
-    buf_flp_col_q,
-    buf_flp_pair_q,
+    buf_flp_upd,
+    buf_flp_upd_slot,
+    buf_flp_upd_first,
+    buf_flp_upd_col,
+    buf_flp_upd_pair,
     buf_flp_mask_q,
     buf_flp_lonely
 );
@@ -40,11 +42,11 @@ module cgf_buf_flips (
   input wire [CGF_GW-1:0] itr_flip_group;
   input wire [SLOT_W-1:0] itr_flip_slot;
   input wire [MAP_W-1:0] itr_flip_map;
-  output reg buf_flp_upd_q;
-  output reg [SLOT_W-1:0] buf_flp_slot_q;
-  output reg buf_flp_first_q;
-  output reg buf_flp_col_q;
-  output reg [PAIR_W-1:0] buf_flp_pair_q;
+  output wire buf_flp_upd;
+  output wire [SLOT_W-1:0] buf_flp_upd_slot;
+  output wire buf_flp_upd_first;
+  output wire buf_flp_upd_col;
+  output wire [PAIR_W-1:0] buf_flp_upd_pair;
   output reg [MASK_W-1:0] buf_flp_mask_q;
   output wire buf_flp_lonely;
 
@@ -126,25 +128,14 @@ module cgf_buf_flips (
     end
   endgenerate
 
+  // Update request
   wire buf_flp_done = itr_flip_valid && buf_flp_odd && (itr_flip_slot != NO_SLOT);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_flp_upd_q   <= 1'b0;
-      buf_flp_slot_q  <= {SLOT_W{1'b0}};
-      buf_flp_first_q <= 1'b0;
-      buf_flp_col_q   <= 1'b0;
-      buf_flp_pair_q  <= {PAIR_W{1'b0}};
-    end else begin
-      buf_flp_upd_q <= buf_flp_done;
-      if (buf_flp_done) begin
-        buf_flp_slot_q  <= itr_flip_slot;
-        buf_flp_first_q <= itr_flip_first;
-        buf_flp_col_q   <= itr_flip_col;
-        buf_flp_pair_q  <= buf_flp_pair;
-      end
-    end
-  end
+  assign buf_flp_upd = buf_flp_done;
+  assign buf_flp_upd_slot = itr_flip_slot;
+  assign buf_flp_upd_first = itr_flip_first;
+  assign buf_flp_upd_col = itr_flip_col;
+  assign buf_flp_upd_pair = buf_flp_pair;
 
   always @(posedge clk) begin
     if (buf_flp_done) buf_flp_mask_q <= buf_flp_mask;

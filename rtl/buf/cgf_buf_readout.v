@@ -92,7 +92,7 @@ module cgf_buf_readout (
   output reg buf_out_oof;
 
   // Word tags down the pipeline
-  reg [9:3] buf_ro_valid_s;
+  reg [10:3] buf_ro_valid_s;
   reg [CGF_WORD-1:0] buf_ro_data_s3;
   reg [CGF_WORD-1:0] buf_ro_data_s4;
   reg [CGF_WORD-1:0] buf_ro_data_s5;
@@ -100,6 +100,7 @@ module cgf_buf_readout (
   reg [CGF_WORD-1:0] buf_ro_data_s7;
   reg [CGF_WORD-1:0] buf_ro_data_s8;
   reg [CGF_WORD-1:0] buf_ro_data_s9;
+  reg [CGF_WORD-1:0] buf_ro_data_s10;
   reg [SLOT_W-1:0] buf_ro_slot_s3;
   reg [SLOT_W-1:0] buf_ro_slot_s4;
   reg [SLOT_W-1:0] buf_ro_slot_s5;
@@ -107,6 +108,7 @@ module cgf_buf_readout (
   reg [SLOT_W-1:0] buf_ro_slot_s7;
   reg [SLOT_W-1:0] buf_ro_slot_s8;
   reg [SLOT_W-1:0] buf_ro_slot_s9;
+  reg [SLOT_W-1:0] buf_ro_slot_s10;
   reg [BASE_W-1:0] buf_ro_base_s3;
   reg [BASE_W-1:0] buf_ro_base_s4;
   reg [BASE_W-1:0] buf_ro_base_s5;
@@ -114,6 +116,7 @@ module cgf_buf_readout (
   reg [BASE_W-1:0] buf_ro_base_s7;
   reg [BASE_W-1:0] buf_ro_base_s8;
   reg [BASE_W-1:0] buf_ro_base_s9;
+  reg [BASE_W-1:0] buf_ro_base_s10;
   reg [CGF_IWW-1:0] buf_ro_index_s3;
   reg [CGF_IWW-1:0] buf_ro_index_s4;
   reg [CGF_IWW-1:0] buf_ro_index_s5;
@@ -121,14 +124,15 @@ module cgf_buf_readout (
   reg [CGF_IWW-1:0] buf_ro_index_s7;
   reg [CGF_IWW-1:0] buf_ro_index_s8;
   reg [CGF_IWW-1:0] buf_ro_index_s9;
-  reg [9:3] buf_ro_sof_s;
-  reg [9:3] buf_ro_sync_s;
+  reg [CGF_IWW-1:0] buf_ro_index_s10;
+  reg [10:3] buf_ro_sof_s;
+  reg [10:3] buf_ro_sync_s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_ro_valid_s <= 7'd0;
+      buf_ro_valid_s <= 8'd0;
     end else begin
-      buf_ro_valid_s <= {buf_ro_valid_s[8:3], buf_ro_in_valid};
+      buf_ro_valid_s <= {buf_ro_valid_s[9:3], buf_ro_in_valid};
     end
   end
 
@@ -140,6 +144,7 @@ module cgf_buf_readout (
     buf_ro_data_s7  <= buf_ro_data_s6;
     buf_ro_data_s8  <= buf_ro_data_s7;
     buf_ro_data_s9  <= buf_ro_data_s8;
+    buf_ro_data_s10 <= buf_ro_data_s9;
     buf_ro_slot_s3  <= buf_ro_in_slot;
     buf_ro_slot_s4  <= buf_ro_slot_s3;
     buf_ro_slot_s5  <= buf_ro_slot_s4;
@@ -147,6 +152,7 @@ module cgf_buf_readout (
     buf_ro_slot_s7  <= buf_ro_slot_s6;
     buf_ro_slot_s8  <= buf_ro_slot_s7;
     buf_ro_slot_s9  <= buf_ro_slot_s8;
+    buf_ro_slot_s10 <= buf_ro_slot_s9;
     buf_ro_base_s3  <= buf_ro_in_base;
     buf_ro_base_s4  <= buf_ro_base_s3;
     buf_ro_base_s5  <= buf_ro_base_s4;
@@ -154,6 +160,7 @@ module cgf_buf_readout (
     buf_ro_base_s7  <= buf_ro_base_s6;
     buf_ro_base_s8  <= buf_ro_base_s7;
     buf_ro_base_s9  <= buf_ro_base_s8;
+    buf_ro_base_s10 <= buf_ro_base_s9;
     buf_ro_index_s3 <= buf_ro_in_index;
     buf_ro_index_s4 <= buf_ro_index_s3;
     buf_ro_index_s5 <= buf_ro_index_s4;
@@ -161,8 +168,9 @@ module cgf_buf_readout (
     buf_ro_index_s7 <= buf_ro_index_s6;
     buf_ro_index_s8 <= buf_ro_index_s7;
     buf_ro_index_s9 <= buf_ro_index_s8;
-    buf_ro_sof_s    <= {buf_ro_sof_s[8:3], buf_ro_in_sof};
-    buf_ro_sync_s   <= {buf_ro_sync_s[8:3], buf_ro_in_sync};
+    buf_ro_index_s10<= buf_ro_index_s9;
+    buf_ro_sof_s    <= {buf_ro_sof_s[9:3], buf_ro_in_sof};
+    buf_ro_sync_s   <= {buf_ro_sync_s[9:3], buf_ro_in_sync};
   end
 
   // Block readout start
@@ -171,8 +179,8 @@ module cgf_buf_readout (
       buf_rd_start <= 1'b0;
       buf_rd_slot  <= {SLOT_W{1'b0}};
     end else begin
-      buf_rd_start <= buf_ro_in_valid && buf_ro_in_sync && (buf_ro_in_index == {CGF_IWW{1'b0}});
-      buf_rd_slot  <= buf_ro_in_slot;
+      buf_rd_start <= buf_ro_valid_s[3] && buf_ro_sync_s[3] && (buf_ro_index_s3 == {CGF_IWW{1'b0}});
+      buf_rd_slot <= buf_ro_slot_s3;
     end
   end
 
@@ -236,92 +244,101 @@ module cgf_buf_readout (
     end
   end
 
-  reg [6:5] buf_ro_new_row_s;
+  reg [7:5] buf_ro_new_row_s;
   reg [CGF_SLOTS-1:0] buf_ro_fetch_s5;
+  reg [CGF_SLOTS-1:0] buf_ro_fetch_s6;
   reg [TILE_W-1:0] buf_ro_tile_s5;
   reg [TILE_W-1:0] buf_ro_tile_s6;
+  reg [TILE_W-1:0] buf_ro_tile_s7;
   reg buf_ro_two_rows_s5;
   reg buf_ro_two_rows_s6;
   reg buf_ro_two_rows_s7;
+  reg buf_ro_two_rows_s8;
   reg [COL_W-1:0] buf_ro_col0_s5;
   reg [COL_W-1:0] buf_ro_col0_s6;
   reg [COL_W-1:0] buf_ro_col0_s7;
-  reg [LINE_W-1:0] buf_ro_col0_s8;
+  reg [COL_W-1:0] buf_ro_col0_s8;
+  reg [LINE_W-1:0] buf_ro_col0_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_ro_new_row_s <= 2'd0;
+      buf_ro_new_row_s <= 3'd0;
       buf_ro_fetch_s5  <= {CGF_SLOTS{1'b0}};
+      buf_ro_fetch_s6  <= {CGF_SLOTS{1'b0}};
     end else begin
-      buf_ro_new_row_s <= {buf_ro_new_row_s[5], buf_ro_new_row};
+      buf_ro_new_row_s <= {buf_ro_new_row_s[6:5], buf_ro_new_row};
       buf_ro_fetch_s5  <= buf_ro_fetch;
+      buf_ro_fetch_s6  <= buf_ro_fetch_s5;
     end
   end
 
   always @(posedge clk) begin
     buf_ro_tile_s5 <= buf_ro_fetch_tile;
     buf_ro_tile_s6 <= buf_ro_tile_s5;
+    buf_ro_tile_s7 <= buf_ro_tile_s6;
     buf_ro_two_rows_s5 <= buf_ro_two_rows;
     buf_ro_two_rows_s6 <= buf_ro_two_rows_s5;
     buf_ro_two_rows_s7 <= buf_ro_two_rows_s6;
+    buf_ro_two_rows_s8 <= buf_ro_two_rows_s7;
     buf_ro_col0_s5 <= buf_ro_col0_s4;
     buf_ro_col0_s6 <= buf_ro_col0_s5;
     buf_ro_col0_s7 <= buf_ro_col0_s6;
-    buf_ro_col0_s8 <= buf_ro_col0_s7[LINE_W-1:0];
+    buf_ro_col0_s8 <= buf_ro_col0_s7;
+    buf_ro_col0_s9 <= buf_ro_col0_s8[LINE_W-1:0];
   end
 
   // Row slices of the fetched slot
   reg [CGF_GRID-1:0] buf_ro_slices;
-  reg [CGF_GRID-1:0] buf_ro_slices_s6;
+  reg [CGF_GRID-1:0] buf_ro_slices_s7;
   integer n;
 
   always @* begin
     buf_ro_slices = {CGF_GRID{1'b0}};
     for (n = 0; n < CGF_SLOTS; n = n + 1) begin
-      if (buf_ro_fetch_s5[n]) buf_ro_slices = buf_ro_slices | buf_ro_rows[n*CGF_GRID+:CGF_GRID];
+      if (buf_ro_fetch_s6[n]) buf_ro_slices = buf_ro_slices | buf_ro_rows[n*CGF_GRID+:CGF_GRID];
     end
   end
 
   always @(posedge clk) begin
-    if (buf_ro_new_row_s[5]) buf_ro_slices_s6 <= buf_ro_slices;
+    if (buf_ro_new_row_s[6]) buf_ro_slices_s7 <= buf_ro_slices;
   end
 
   // Back to column order: tile J of the row sits in bank (I+J) mod 32
-  wire [2*CGF_GRID-1:0] buf_ro_slices_twice = {2{buf_ro_slices_s6}};
+  wire [2*CGF_GRID-1:0] buf_ro_slices_twice = {2{buf_ro_slices_s7}};
 
   // Columns 993 and up hold row parity and are never output
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CGF_GRID-1:0] buf_ro_row = buf_ro_slices_twice[CGF_TILE*buf_ro_tile_s6+:CGF_GRID];
+  wire [CGF_GRID-1:0] buf_ro_row = buf_ro_slices_twice[CGF_TILE*buf_ro_tile_s7+:CGF_GRID];
   /* verilator lint_on UNUSEDSIGNAL */
   reg [CGF_INFO_COLS-1:0] buf_ro_prev_row_q;
   reg [CGF_INFO_COLS-1:0] buf_ro_last_row_q;
 
   always @(posedge clk) begin
-    if (buf_ro_new_row_s[6]) begin
+    if (buf_ro_new_row_s[7]) begin
       buf_ro_prev_row_q <= buf_ro_last_row_q;
       buf_ro_last_row_q <= buf_ro_row[CGF_INFO_COLS-1:0];
     end
   end
 
   // Funnel: the word's bits start at column col0 of its first row
-  wire [CGF_INFO_COLS-1:0] buf_ro_first_row = buf_ro_two_rows_s7 ?
+  wire [CGF_INFO_COLS-1:0] buf_ro_first_row = buf_ro_two_rows_s8 ?
       buf_ro_prev_row_q : buf_ro_last_row_q;
   wire [FUNNEL_W-1:0] buf_ro_funnel = {
     {(FUNNEL_W - CGF_INFO_COLS - CGF_WORD + 1) {1'b0}},
     buf_ro_last_row_q[CGF_WORD-2:0],
     buf_ro_first_row
   };
-  wire [COL_W-LINE_W-1:0] buf_ro_col0_tile = buf_ro_col0_s7[COL_W-1:LINE_W];
+  wire [COL_W-LINE_W-1:0] buf_ro_col0_tile = buf_ro_col0_s8[COL_W-1:LINE_W];
   wire [COARSE_W-1:0] buf_ro_coarse = buf_ro_funnel[buf_ro_col0_tile*CGF_TILE+:COARSE_W];
-  reg [COARSE_W-1:0] buf_ro_coarse_s8;
-  wire [COARSE_W-1:0] buf_ro_fine = buf_ro_coarse_s8 >> buf_ro_col0_s8;
-  reg [CGF_WORD-1:0] buf_ro_mask_s9;
+  reg [COARSE_W-1:0] buf_ro_coarse_s9;
+  wire [COARSE_W-1:0] buf_ro_fine = buf_ro_coarse_s9 >> buf_ro_col0_s9;
+  reg [CGF_WORD-1:0] buf_ro_mask_s10;
   integer q;
 
   always @(posedge clk) begin
-    buf_ro_coarse_s8 <= buf_ro_coarse;
+    buf_ro_coarse_s9 <= buf_ro_coarse;
     // Bit 0 of the funnel is the word's first bit, which is data bit 511
-    for (q = 0; q < CGF_WORD; q = q + 1) buf_ro_mask_s9[CGF_WORD-1-q] <= buf_ro_fine[q];
+    for (q = 0; q < CGF_WORD; q = q + 1) buf_ro_mask_s10[CGF_WORD-1-q] <= buf_ro_fine[q];
   end
 
   // Block status per slot
@@ -331,13 +348,13 @@ module cgf_buf_readout (
   reg [CGF_SLOTS-1:0] buf_ro_uncorr_q;
   reg [BASE_W-1:0] buf_ro_blk_base_q[0:CGF_SLOTS-1];
 
-  wire buf_ro_slot_ok = (buf_ro_slot_s9 != NO_SLOT);
-  wire buf_ro_match = buf_ro_slot_ok && buf_ro_live_q[buf_ro_slot_s9] &&
-      (buf_ro_blk_base_q[buf_ro_slot_s9] == buf_ro_base_s9);
-  wire buf_ro_apply = buf_ro_match && buf_ro_done_q[buf_ro_slot_s9] &&
-      buf_ro_decoded_q[buf_ro_slot_s9];
-  wire buf_ro_corrected = buf_ro_apply && !buf_ro_uncorr_q[buf_ro_slot_s9];
-  wire buf_ro_blk_end = buf_ro_valid_s[9] && buf_ro_match && (buf_ro_index_s9 == LAST_INDEX);
+  wire buf_ro_slot_ok = (buf_ro_slot_s10 != NO_SLOT);
+  wire buf_ro_match = buf_ro_slot_ok && buf_ro_live_q[buf_ro_slot_s10] &&
+      (buf_ro_blk_base_q[buf_ro_slot_s10] == buf_ro_base_s10);
+  wire buf_ro_apply = buf_ro_match && buf_ro_done_q[buf_ro_slot_s10] &&
+      buf_ro_decoded_q[buf_ro_slot_s10];
+  wire buf_ro_corrected = buf_ro_apply && !buf_ro_uncorr_q[buf_ro_slot_s10];
+  wire buf_ro_blk_end = buf_ro_valid_s[10] && buf_ro_match && (buf_ro_index_s10 == LAST_INDEX);
   integer m;
 
   always @(posedge clk or negedge rst_n) begin
@@ -348,7 +365,7 @@ module cgf_buf_readout (
       buf_ro_uncorr_q <= {CGF_SLOTS{1'b0}};
       for (m = 0; m < CGF_SLOTS; m = m + 1) buf_ro_blk_base_q[m] <= {BASE_W{1'b0}};
     end else begin
-      if (buf_ro_blk_end) buf_ro_live_q[buf_ro_slot_s9] <= 1'b0;
+      if (buf_ro_blk_end) buf_ro_live_q[buf_ro_slot_s10] <= 1'b0;
 
       if (itr_blk_start && (itr_blk_slot != NO_SLOT)) begin
         buf_ro_live_q[itr_blk_slot] <= 1'b1;
@@ -370,15 +387,15 @@ module cgf_buf_readout (
       buf_out_err   <= 1'b0;
       buf_out_oof   <= 1'b0;
     end else begin
-      buf_out_valid <= buf_ro_valid_s[9];
-      buf_out_sof   <= buf_ro_valid_s[9] && buf_ro_sof_s[9];
-      buf_out_err   <= buf_ro_valid_s[9] && !buf_ro_corrected;
-      buf_out_oof   <= buf_ro_valid_s[9] && !buf_ro_sync_s[9];
+      buf_out_valid <= buf_ro_valid_s[10];
+      buf_out_sof   <= buf_ro_valid_s[10] && buf_ro_sof_s[10];
+      buf_out_err   <= buf_ro_valid_s[10] && !buf_ro_corrected;
+      buf_out_oof   <= buf_ro_valid_s[10] && !buf_ro_sync_s[10];
     end
   end
 
   always @(posedge clk) begin
-    buf_out_data <= buf_ro_data_s9 ^ (buf_ro_apply ? buf_ro_mask_s9 : {CGF_WORD{1'b0}});
+    buf_out_data <= buf_ro_data_s10 ^ (buf_ro_apply ? buf_ro_mask_s10 : {CGF_WORD{1'b0}});
   end
 
 endmodule

@@ -88,7 +88,7 @@ module tb_buf;
         wait (fill_go);
         for (int a = 0; a < fill_words; a++)
         for (int w = 0; w < fill_chunks; w++)
-        dut.g_bitmap[s].u_bitmap.g_bank[b].u_ram.mem[a][w*32+:32] = $urandom;
+        dut.g_bitmap[s].u_bitmap.g_bank[b].u_bank.u_ram.mem[a][w*32+:32] = $urandom;
       end
     end
   end
