@@ -28,15 +28,15 @@ C reference model
    * - Model self-test
      - Field and generator, component decoder against a Berlekamp-Massey reference with an exhaustive root search (patterns of weight 0 to 3, roots beyond the length, 200,000 random syndromes), product encoder gives valid rows and columns and a stream round trip, product decoder against a reference decoder on 12 seeded blocks (bitmaps, flip counts, column snapshots after every pass), 50 dead 4x4 patterns flagged, three blocks through transmit, channel and receive, RS(255,239) with 0 to 11 byte errors. A small Verilator testbench calls the same functions over DPI.
      - ``test-model``
-     - written, not run
+     - passing
    * - BCH cross-check
      - Generator and the parity of 150 messages against galois's BCH class for each of the four component lengths, decode of patterns of weight 0 to 3, weight 4 rejected or miscorrected to the same codeword as galois
      - ``test-model``
-     - written, not run
+     - passing
    * - RS cross-check
      - RS(255,239) encode of 400 codewords against reedsolo, up to 8 byte errors decoded, 9 to 16 rejected or decoded to the same word as reedsolo, 20 frame rows of 16 interleaved codewords
      - ``test-model``
-     - written, not run
+     - passing
    * - Threshold
      - Highest input BER on a 1e-5 grid at which 2,000 seeded blocks decode with no residual error. Recorded: 3.76e-3 at seven iterations with reverting on and with it off, 3.83e-3 at ten iterations with reverting off.
      - ``threshold`` (outside CI)
@@ -44,7 +44,7 @@ C reference model
    * - Dead-pattern bound
      - Measured block error rate is not below the NumPy summation bound at the two lowest BERs that still show block errors
      - ``bound-check`` (outside CI)
-     - written, not run
+     - passing
 
 Unit tests
 ----------
@@ -209,7 +209,7 @@ cgf_syn
    * - Broken column parity
      - Seven blocks lose a parity word between words 60 and 116 (dropped or unsynchronized): no group is issued once the break is known, and the block after each is handed with all 61 groups
      - ``test-syn``
-     - written, not run
+     - passing
 
 cgf_itr
 ~~~~~~~
@@ -299,7 +299,7 @@ ASAP7 RAM wrappers
    * - Wrappers and macro models
      - Random traffic on three one-port and four 1R1W wrapper sizes with their macro models, against a reference array. Read data holds until the next read, and a 1R1W read of the address written in the same cycle returns the old data.
      - ``test-asap7-ram``
-     - written, not run
+     - passing
 
 Terminal top
 ------------
