@@ -50,28 +50,28 @@ Two tops share one core. ``cgf_term_top`` has the line ports and AXI4-Stream cli
      - Status
    * - ``cgf_enc``
      - Product encoder: row parity on the fly, column remainders in flops with a shadow copy, checks on checks, parity ring
-     - in work
+     - built
    * - ``cgf_txf``
      - Transmit framer: client gearbox, FAS and MFAS, parity into the FEC lanes, scrambler, error injector
-     - in work
+     - built
    * - ``cgf_rxa``
      - Frame aligner: FAS search at all 512 bit offsets, hunt, presync and sync, OOF, LOF, OOM, descrambler, lane unpacking
-     - in work
+     - built
    * - ``cgf_syn``
      - Syndrome generator of the arriving block, handoffs to the scheduler, column parity updates
-     - in work
+     - built
    * - ``cgf_bch``
      - Sixteen pipelined t=3 solvers
-     - in work
+     - built
    * - ``cgf_itr``
      - Iteration scheduler: decoder syndromes, crossing accumulators, half-pass sequencing
-     - in work
+     - built
    * - ``cgf_buf``
      - Data delay buffer, flip bitmaps, fixed-delay readout
-     - in work
+     - built
    * - ``cgf_term_top``
      - Terminal top
-     - in work
+     - built
    * - ``cgf_rvt``
      - Dynamic reverting, bitmap bounds, uncorrectable flag
      - not built yet
@@ -88,7 +88,7 @@ Two tops share one core. ``cgf_term_top`` has the line ports and AXI4-Stream cli
      - Regenerator top
      - not built yet
 
-No unit has yet been simulated against the numbers on this page. They were checked by calculation only.
+The built units are simulated against the numbers on this page by their own tests and by the top-level testbench (``doc/test_plan.rst``). Without ``cgf_rvt`` the built design decodes without reverting.
 
 Frame and lanes
 ---------------
