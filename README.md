@@ -53,7 +53,7 @@ Not built yet: dynamic reverting (`cgf_rvt`, the scheduler has its undo and veto
 | RTL against the model, reverting off, sample of seeded blocks at 3.76e-3 and 4.0e-3 | bit-exact | bit-exact | `make test-top` |
 | RTL on all 2,000 seeded blocks at 3.76e-3, reverting off | no residual error, flips equal to the model's | 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block | `make top-2000` |
 | Mutants killed (22 drawn, one-line RTL faults on copies) | all | 22 of 22 | `make mutants` |
-| `make ci` on a clean clone (8 cores, four targets at a time) | | 15 minutes | `.ci/run` |
+| `make ci` on a clean clone (8 cores, four targets at a time) | | 19 minutes wall, 92 CPU minutes | `.ci/run` |
 
 Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>` and tabulated in `doc/implementation.rst`. The worst setup slack is +1,980 ps for `cgf_enc`, +1,736 ps for `cgf_txf`, +1,946 ps for `cgf_bch` and +1,736 ps for `cgf_buf`. `cgf_rxa`, `cgf_syn` and `cgf_itr` have not been synthesized.
 
