@@ -45,10 +45,11 @@ endef
 # RAM wrappers and macro models against a reference array, in CI
 TEST_TARGETS += test-asap7-ram
 ASAP7_RAM_SRC := $(SYNTH_RAMS) $(wildcard rtl/lib/asap7/models/*.v) dv/syn/tb_asap7_ram.sv
+ASAP7_RAM_INC := rtl/include/cgf_asap7_pick.vh
 
-$(SYNTH_OUT)/ramtest/Vtb_asap7_ram: $(ASAP7_RAM_SRC)
+$(SYNTH_OUT)/ramtest/Vtb_asap7_ram: $(ASAP7_RAM_SRC) $(ASAP7_RAM_INC)
 	@mkdir -p $(SYNTH_OUT)/ramtest
-	$(VERILATOR) --binary --timing --assert -j 2 --top-module tb_asap7_ram -Mdir $(SYNTH_OUT)/ramtest \
+	$(VERILATOR) --binary --timing --assert -j 2 --top-module tb_asap7_ram -Irtl/include -Mdir $(SYNTH_OUT)/ramtest \
 		-o Vtb_asap7_ram -CFLAGS -O1 $(ASAP7_RAM_SRC)
 
 test-asap7-ram: $(SYNTH_OUT)/ramtest/Vtb_asap7_ram

@@ -70,43 +70,7 @@ module cgf_ram_1p #(
     end
   endfunction
 
-  function integer macro_count;
-    input integer kind;
-    begin
-      macro_count = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-    end
-  endfunction
-
-  function integer macro_pick;
-    input integer unused;
-    integer kind;
-    integer best;
-    begin
-      best = 0;
-      for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (macro_count(
-                kind
-            ) < macro_count(
-                best
-            ) || (macro_count(
-                kind
-            ) == macro_count(
-                best
-            ) && macro_count(
-                kind
-            ) * macro_area(
-                kind
-            ) < macro_count(
-                best
-            ) * macro_area(
-                best
-            )))
-          best = kind;
-      end
-      macro_pick = best;
-    end
-  endfunction
+  `include "cgf_asap7_pick.vh"
 
   localparam integer KIND = macro_pick(0);
   localparam integer MD = macro_depth(KIND);
