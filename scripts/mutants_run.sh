@@ -5,7 +5,7 @@ set -uo pipefail
 table=dv/mutants/mutants.tsv
 units=" $* "
 jobs=${MUTANT_JOBS:-2}
-out=build/mutants
+out=${MUTANT_OUT:-build/mutants}
 rm -rf "$out"
 mkdir -p "$out"
 
