@@ -19,17 +19,32 @@ struct cgf_dec {
   const cgf_pattern *pat;
 
   /* reverting state */
+  int rules;
+  uint8_t load_zero[CGF_ROWS];
   uint8_t mark[CGF_ROWS];
   uint8_t clean[CGF_ROWS];
+  uint8_t suspect[CGF_COLS];
   int16_t rec_prev[CGF_COLS][3];
   int16_t rec_cur[CGF_COLS][3];
+  uint8_t restored[CGF_COLS][3];
   uint8_t nrec_prev[CGF_COLS];
   uint8_t nrec_cur[CGF_COLS];
+
+  /* per-pass copies for unit testbenches, index 0 unused */
+  uint8_t mark_log[CGF_MAX_ITER + 1][CGF_ROWS];
+  uint8_t clean_log[CGF_MAX_ITER + 1][CGF_ROWS];
+  int16_t rec_log[CGF_MAX_ITER + 1][CGF_COLS][3];
+  uint8_t nrec_log[CGF_MAX_ITER + 1][CGF_COLS];
+  int16_t undo_log[CGF_MAX_ITER + 1][CGF_COLS][3];
+  uint8_t nundo_log[CGF_MAX_ITER + 1][CGF_COLS];
+  uint8_t veto_log[CGF_MAX_ITER + 1][CGF_COLS];
+  int passes;
 
   uint32_t snap[MAX_BOUNDARIES][SNAP_WORDS];
   int boundaries;
   long reverts;
   long withheld;
+  long vetoes;
 };
 
 cgf_dec *cgf_dec_new(void) {
@@ -101,14 +116,25 @@ static void take_snapshot(cgf_dec *dec) {
   memcpy(snap + CGF_ROWS, dec->sc, sizeof(dec->sc));
 }
 
+static int tentative_entry(const cgf_dec *dec, int row, int col) {
+  int e;
+  for (e = 0; e < dec->nrec_prev[col]; e++)
+    if (dec->rec_prev[col][e] == row) return e;
+  return -1;
+}
+
 static void row_pass(cgf_dec *dec, int pass, int reverting) {
   int r;
   int e;
 
-  if (reverting) memset(dec->mark, 0, sizeof(dec->mark));
+  if (reverting) {
+    memset(dec->mark, 0, sizeof(dec->mark));
+    memset(dec->restored, 0, sizeof(dec->restored));
+  }
   for (r = 0; r < CGF_ROWS; r++) {
     int nerr;
     int degree[3];
+    int flips_back = 0;
 
     if (!dec->sr[r]) continue;
     if (cgf_bch_decode(dec->sr[r], cgf_row_len(r), &nerr, degree)) {
@@ -116,8 +142,19 @@ static void row_pass(cgf_dec *dec, int pass, int reverting) {
       if (reverting && pass > 1 && dec->clean[r]) dec->mark[r] = 1;
       continue;
     }
+
+    /* flip-back rule: a decode that would restore a tentative bit counts as a failure */
+    if (dec->rules == CGF_RVT_FLIP_BACK && pass > 1 && dec->clean[r])
+      for (e = 0; e < nerr; e++) flips_back |= tentative_entry(dec, r, CGF_ROW_DEG_MAX - degree[e]) >= 0;
+    if (flips_back) {
+      dec->mark[r] = 1;
+      continue;
+    }
+
     for (e = 0; e < nerr; e++) {
       int c = CGF_ROW_DEG_MAX - degree[e];
+      int entry = pass > 1 && dec->clean[r] ? tentative_entry(dec, r, c) : -1;
+      if (entry >= 0) dec->restored[c][entry] = 1;
       toggle(dec, r, c);
       dec->sc[c] ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - r);
     }
@@ -125,26 +162,47 @@ static void row_pass(cgf_dec *dec, int pass, int reverting) {
   }
 }
 
+static int vetoes_load_zero(int rules) { return rules == CGF_RVT_LOAD_VETO || rules == CGF_RVT_VETO_WITHHOLD; }
+
+static int withholds_last(int rules) {
+  return rules == CGF_RVT_FAILED_ROW || rules == CGF_RVT_WHOLE_COLUMN || rules == CGF_RVT_FLIP_BACK ||
+         rules == CGF_RVT_VETO_WITHHOLD;
+}
+
 static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
   int r;
   int c;
   int e;
 
-  if (reverting)
+  if (reverting) {
     for (r = 0; r < CGF_ROWS; r++) dec->clean[r] = !dec->sr[r] || dec->mark[r];
+    memcpy(dec->clean_log[pass], dec->clean, sizeof(dec->clean));
+  }
+
+  /* whole-column rule: one marked row makes the column's whole record suspect */
+  for (c = 0; c < CGF_COLS; c++) {
+    dec->suspect[c] = 0;
+    for (e = 0; e < dec->nrec_prev[c]; e++) dec->suspect[c] |= dec->mark[dec->rec_prev[c][e]];
+  }
 
   for (c = 0; c < CGF_COLS; c++) {
     uint32_t row_cross = cgf_syn_of_degree(CGF_ROW_DEG_MAX - c);
     int nerr;
     int degree[3];
     int rows[3];
+    int touches_clean = 0;
+    int touches_load_zero = 0;
 
-    /* undo tentative flips of the previous column pass on marked rows */
+    /* undo the previous pass's records before the column is decoded */
     dec->nrec_cur[c] = 0;
     if (reverting && pass > 1) {
       for (e = 0; e < dec->nrec_prev[c]; e++) {
+        int undo;
         r = dec->rec_prev[c][e];
-        if (!dec->mark[r]) continue;
+        if (dec->rules == CGF_RVT_WHOLE_COLUMN) undo = dec->suspect[c] && !dec->restored[c][e];
+        else undo = dec->mark[r];
+        if (!undo) continue;
+        dec->undo_log[pass][c][dec->nundo_log[pass][c]++] = (int16_t)r;
         dec->reverts++;
         toggle(dec, r, c);
         dec->sc[c] ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - r);
@@ -154,22 +212,34 @@ static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
 
     if (!dec->sc[c]) continue;
     if (cgf_bch_decode(dec->sc[c], cgf_col_len(c), &nerr, degree)) continue;
-    for (e = 0; e < nerr; e++) rows[e] = CGF_COL_DEG_MAX - degree[e];
-
-    /* last column pass: no later row pass can confirm a flip on a clean row */
-    if (reverting && pass == iterations) {
-      int touches_clean = 0;
-      for (e = 0; e < nerr; e++) touches_clean |= dec->clean[rows[e]];
-      if (touches_clean) {
-        dec->withheld++;
-        continue;
-      }
+    for (e = 0; e < nerr; e++) {
+      rows[e] = CGF_COL_DEG_MAX - degree[e];
+      if (!reverting) continue;
+      touches_clean |= dec->clean[rows[e]];
+      touches_load_zero |= dec->load_zero[rows[e]];
     }
 
+    /* veto: a row with a zero syndrome at load has no error for this flip to correct */
+    if (vetoes_load_zero(dec->rules) && touches_load_zero) {
+      dec->vetoes++;
+      dec->veto_log[pass][c] = 1;
+      if (pass == iterations) dec->withheld++;
+      continue;
+    }
+
+    /* earlier sets: no later row pass can confirm a flip on a clean row */
+    if (withholds_last(dec->rules) && pass == iterations && touches_clean) {
+      dec->withheld++;
+      dec->veto_log[pass][c] = 1;
+      continue;
+    }
+
+    /* the last column pass records nothing, because no pass reads it */
     for (e = 0; e < nerr; e++) {
       toggle(dec, rows[e], c);
       dec->sr[rows[e]] ^= row_cross;
-      if (reverting && dec->clean[rows[e]]) dec->rec_cur[c][dec->nrec_cur[c]++] = (int16_t)rows[e];
+      if (reverting && dec->clean[rows[e]] && pass < iterations)
+        dec->rec_cur[c][dec->nrec_cur[c]++] = (int16_t)rows[e];
     }
     dec->sc[c] = 0;
   }
@@ -177,6 +247,8 @@ static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
   if (reverting) {
     memcpy(dec->rec_prev, dec->rec_cur, sizeof(dec->rec_prev));
     memcpy(dec->nrec_prev, dec->nrec_cur, sizeof(dec->nrec_prev));
+    memcpy(dec->rec_log[pass], dec->rec_cur, sizeof(dec->rec_cur));
+    memcpy(dec->nrec_log[pass], dec->nrec_cur, sizeof(dec->nrec_cur));
   }
 }
 
@@ -188,16 +260,28 @@ void cgf_dec_run(cgf_dec *dec, int reverting, int iterations, cgf_dec_result *re
 
   if (iterations < 1) iterations = 1;
   if (iterations > CGF_MAX_ITER) iterations = CGF_MAX_ITER;
+  dec->rules = reverting == CGF_RVT_ON ? CGF_RVT_DEFAULT : reverting;
+  if (dec->rules < CGF_RVT_OFF || dec->rules > CGF_RVT_LAST) abort();
+  reverting = dec->rules != CGF_RVT_OFF;
+  for (r = 0; r < CGF_ROWS; r++) dec->load_zero[r] = !dec->sr[r];
   memset(dec->mark, 0, sizeof(dec->mark));
   memset(dec->clean, 0, sizeof(dec->clean));
   memset(dec->nrec_prev, 0, sizeof(dec->nrec_prev));
+  memset(dec->mark_log, 0, sizeof(dec->mark_log));
+  memset(dec->clean_log, 0, sizeof(dec->clean_log));
+  memset(dec->nrec_log, 0, sizeof(dec->nrec_log));
+  memset(dec->nundo_log, 0, sizeof(dec->nundo_log));
+  memset(dec->veto_log, 0, sizeof(dec->veto_log));
+  dec->passes = iterations;
   dec->reverts = 0;
   dec->withheld = 0;
+  dec->vetoes = 0;
 
   dec->boundaries = 0;
   take_snapshot(dec);
   for (pass = 1; pass <= iterations; pass++) {
     row_pass(dec, pass, reverting);
+    if (reverting) memcpy(dec->mark_log[pass], dec->mark, sizeof(dec->mark));
     take_snapshot(dec);
     col_pass(dec, pass, iterations, reverting);
     take_snapshot(dec);
@@ -209,6 +293,7 @@ void cgf_dec_run(cgf_dec *dec, int reverting, int iterations, cgf_dec_result *re
   res->flips = dec->flips;
   res->reverts = dec->reverts;
   res->withheld = dec->withheld;
+  res->vetoes = dec->vetoes;
   res->ones = 0;
   res->zeros = 0;
   res->residual = -1;
@@ -242,4 +327,47 @@ uint32_t cgf_dec_snap_row(const cgf_dec *dec, int boundary, int row) {
 uint32_t cgf_dec_snap_col(const cgf_dec *dec, int boundary, int col) {
   if (boundary < 0 || boundary >= dec->boundaries || col < 0 || col >= CGF_COLS) return 0;
   return dec->snap[boundary][CGF_ROWS + col];
+}
+
+static int pass_ok(const cgf_dec *dec, int pass) { return pass >= 1 && pass <= dec->passes; }
+
+int cgf_dec_mark(const cgf_dec *dec, int pass, int row) {
+  if (!pass_ok(dec, pass) || row < 0 || row >= CGF_ROWS) return -1;
+  return dec->mark_log[pass][row];
+}
+
+int cgf_dec_clean(const cgf_dec *dec, int pass, int row) {
+  if (!pass_ok(dec, pass) || row < 0 || row >= CGF_ROWS) return -1;
+  return dec->clean_log[pass][row];
+}
+
+int cgf_dec_rec(const cgf_dec *dec, int pass, int col, int entry) {
+  if (!pass_ok(dec, pass) || col < 0 || col >= CGF_COLS || entry < 0 || entry >= dec->nrec_log[pass][col]) return -1;
+  return dec->rec_log[pass][col][entry];
+}
+
+/* every record entry is a tentative flip */
+int cgf_dec_rec_tentative(const cgf_dec *dec, int pass, int col, int entry) {
+  return cgf_dec_rec(dec, pass, col, entry) < 0 ? -1 : 1;
+}
+
+int cgf_dec_undo(const cgf_dec *dec, int pass, int col, int entry) {
+  if (!pass_ok(dec, pass) || col < 0 || col >= CGF_COLS || entry < 0 || entry >= dec->nundo_log[pass][col]) return -1;
+  return dec->undo_log[pass][col][entry];
+}
+
+int cgf_dec_vetoed(const cgf_dec *dec, int pass, int col) {
+  if (!pass_ok(dec, pass) || col < 0 || col >= CGF_COLS) return -1;
+  return dec->veto_log[pass][col];
+}
+
+int cgf_dec_load_zero(const cgf_dec *dec, int row) {
+  if (row < 0 || row >= CGF_ROWS) return -1;
+  return dec->load_zero[row];
+}
+
+/* the last column pass's vetoes, which the old rule sets called withheld */
+int cgf_dec_withheld(const cgf_dec *dec, int col) {
+  if (col < 0 || col >= CGF_COLS) return -1;
+  return dec->veto_log[dec->passes][col];
 }

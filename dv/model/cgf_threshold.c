@@ -14,11 +14,31 @@ typedef struct {
   double ber;
   long next;
   long residual;
+  long residual_bits;
+  long undone;
+  long redone;
   long uncorr;
+  long unflagged;
   long errors;
   long first_bad;
   pthread_mutex_t lock;
 } job;
+
+/* Undos of column passes 2 to iterations-1 whose row the same column flips again in the same pass */
+static void count_redone(const cgf_dec *dec, int iterations, long *undone, long *redone) {
+  int pass;
+  int c;
+  int e;
+  int f;
+  *undone = 0;
+  *redone = 0;
+  for (pass = 2; pass < iterations; pass++)
+    for (c = 0; c < CGF_COLS; c++)
+      for (e = 0; e < 3 && cgf_dec_undo(dec, pass, c, e) >= 0; e++) {
+        (*undone)++;
+        for (f = 0; f < 3; f++) *redone += cgf_dec_rec(dec, pass, c, f) == cgf_dec_undo(dec, pass, c, e);
+      }
+}
 
 static void *worker(void *arg) {
   job *jb = arg;
@@ -28,6 +48,8 @@ static void *worker(void *arg) {
   cgf_pattern_init(&pat);
   for (;;) {
     long block;
+    long undone;
+    long redone;
     cgf_dec_result res;
 
     pthread_mutex_lock(&jb->lock);
@@ -38,14 +60,19 @@ static void *worker(void *arg) {
     cgf_pattern_block(&pat, jb->seed, block, jb->ber);
     cgf_dec_load_pattern(dec, &pat);
     cgf_dec_run(dec, jb->reverting, jb->iterations, &res);
+    count_redone(dec, jb->iterations, &undone, &redone);
 
     pthread_mutex_lock(&jb->lock);
     jb->errors += pat.count;
+    jb->undone += undone;
+    jb->redone += redone;
     if (res.residual) {
       jb->residual++;
+      jb->residual_bits += res.residual;
       if (jb->first_bad < 0 || block < jb->first_bad) jb->first_bad = block;
     }
     jb->uncorr += res.uncorr;
+    jb->unflagged += res.residual && !res.uncorr;
     pthread_mutex_unlock(&jb->lock);
   }
   cgf_pattern_free(&pat);
@@ -62,34 +89,72 @@ typedef struct {
   double step;
 } setup;
 
-static long run_point(const setup *su, long grid, long *uncorr) {
+static void run_job(const setup *su, double ber, job *jb) {
   pthread_t tid[16];
-  job jb;
   int i;
 
-  memset(&jb, 0, sizeof(jb));
-  jb.seed = su->seed;
-  jb.blocks = su->blocks;
-  jb.reverting = su->reverting;
-  jb.iterations = su->iterations;
-  jb.ber = grid * su->step;
-  jb.first_bad = -1;
-  pthread_mutex_init(&jb.lock, NULL);
-  for (i = 0; i < su->threads; i++) pthread_create(&tid[i], NULL, worker, &jb);
+  memset(jb, 0, sizeof(*jb));
+  jb->seed = su->seed;
+  jb->blocks = su->blocks;
+  jb->reverting = su->reverting;
+  jb->iterations = su->iterations;
+  jb->ber = ber;
+  jb->first_bad = -1;
+  pthread_mutex_init(&jb->lock, NULL);
+  for (i = 0; i < su->threads; i++) pthread_create(&tid[i], NULL, worker, jb);
   for (i = 0; i < su->threads; i++) pthread_join(tid[i], NULL);
-  pthread_mutex_destroy(&jb.lock);
+  pthread_mutex_destroy(&jb->lock);
+}
 
-  printf("point ber=%.5e blocks=%ld residual=%ld uncorr=%ld mean_errors=%.1f first_bad=%ld\n", jb.ber,
-         jb.blocks, jb.residual, jb.uncorr, (double)jb.errors / jb.blocks, jb.first_bad);
+static long run_point(const setup *su, long grid, long *uncorr) {
+  job jb;
+
+  run_job(su, grid * su->step, &jb);
+
+  printf("point ber=%.5e blocks=%ld residual=%ld uncorr=%ld unflagged=%ld mean_errors=%.1f first_bad=%ld\n", jb.ber,
+         jb.blocks, jb.residual, jb.uncorr, jb.unflagged, (double)jb.errors / jb.blocks, jb.first_bad);
   fflush(stdout);
   if (uncorr) *uncorr = jb.uncorr;
   return jb.residual;
 }
 
+/* Block error rate and post-decoding BER of several decoders at a list of BERs */
+static int run_table(setup su, const char *bers, const char *decoders) {
+  char ber_list[256];
+  char *ber_text;
+  char *ber_save = NULL;
+
+  printf("%-10s %-6s %-6s %14s %16s %12s %12s %12s %12s %10s\n", "ber", "rules", "iter", "block_errors",
+         "block_error_rate", "residual", "post_ber", "undone", "redone", "unflagged");
+  snprintf(ber_list, sizeof(ber_list), "%s", bers);
+  for (ber_text = strtok_r(ber_list, ",", &ber_save); ber_text; ber_text = strtok_r(NULL, ",", &ber_save)) {
+    char dec_list[256];
+    char *dec_text;
+    char *dec_save = NULL;
+    double ber = atof(ber_text);
+
+    snprintf(dec_list, sizeof(dec_list), "%s", decoders);
+    for (dec_text = strtok_r(dec_list, ",", &dec_save); dec_text; dec_text = strtok_r(NULL, ",", &dec_save)) {
+      job jb;
+      if (sscanf(dec_text, "%d:%d", &su.reverting, &su.iterations) != 2) {
+        printf("FAIL: decoder %s is not rules:iterations\n", dec_text);
+        return 1;
+      }
+      run_job(&su, ber, &jb);
+      printf("%-10.3e %-6d %-6d %14ld %16.3e %12ld %12.3e %12ld %12ld %10ld\n", ber, su.reverting, su.iterations,
+             jb.residual, (double)jb.residual / jb.blocks, jb.residual_bits,
+             (double)jb.residual_bits / ((double)jb.blocks * CGF_CODE_BITS), jb.undone, jb.redone, jb.unflagged);
+      fflush(stdout);
+    }
+  }
+  return 0;
+}
+
 static void usage(void) {
   fprintf(stderr,
-          "usage: cgf_threshold bisect|scan|point [-s seed] [-n blocks] [-r 0|1] [-i iterations]\n"
-          "       [-t threads] [-g step] [-l low] [-h high] [-p grid] [-c count]\n");
+          "usage: cgf_threshold bisect|scan|point|table [-s seed] [-n blocks] [-r rules] [-i iterations]\n"
+          "       [-t threads] [-g step] [-l low] [-h high] [-p grid] [-c count]\n"
+          "       [-b ber,ber,...] [-d rules:iterations,...]\n");
   exit(2);
 }
 
@@ -99,6 +164,8 @@ int main(int argc, char **argv) {
   long high = 600;
   long grid = 0;
   long count = 2;
+  const char *bers = "3.8e-3,3.9e-3,4.0e-3,4.2e-3";
+  const char *decoders = "5:7,0:7,0:10";
   const char *mode;
   int i;
 
@@ -117,6 +184,8 @@ int main(int argc, char **argv) {
     else if (!strcmp(opt, "-h")) high = atol(val);
     else if (!strcmp(opt, "-p")) grid = atol(val);
     else if (!strcmp(opt, "-c")) count = atol(val);
+    else if (!strcmp(opt, "-b")) bers = val;
+    else if (!strcmp(opt, "-d")) decoders = val;
     else usage();
   }
   if (i != argc || su.threads < 1 || su.threads > 16 || su.blocks < 1) usage();
@@ -124,6 +193,8 @@ int main(int argc, char **argv) {
   cgf_init();
   printf("setup seed=%llu blocks=%ld reverting=%d iterations=%d step=%.3e\n", (unsigned long long)su.seed,
          su.blocks, su.reverting, su.iterations, su.step);
+
+  if (!strcmp(mode, "table")) return run_table(su, bers, decoders);
 
   if (!strcmp(mode, "point")) {
     run_point(&su, grid, NULL);

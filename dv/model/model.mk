@@ -21,7 +21,19 @@ MODEL_DPI_SRCS := $(MODEL_SRCS) $(MODEL_DIR)/cgf_model_dpi.c
 MODEL_DPI_BIN := $(MODEL_BUILD)/dpi_obj/cgf_model_dpi_tb
 
 TEST_TARGETS += test-model
-.PHONY: test-model threshold bound-check
+.PHONY: test-model threshold bound-check revert-table dead-4x4
+
+# Reverting comparison as rules:iterations, rule ids as CGF_RVT_* in cgf_model.h (5 is the default)
+MODEL_TABLE_BERS ?= 3.8e-3,3.9e-3,4.0e-3,4.2e-3
+MODEL_TABLE_DECODERS ?= 5:7,0:7,0:10,2:7,3:7,4:7,6:7,7:7
+MODEL_DEAD_SEED ?= 1
+MODEL_DEAD_PATTERNS ?= 200
+
+# Case files of the top-level tests and their outcomes with reverting on and off
+MODEL_CASE_DIR := dv/tests/cases
+MODEL_CASES := $(MODEL_CASE_DIR)/top_dead_4x4.txt=flagged,flagged \
+	$(MODEL_CASE_DIR)/top_dead_4x4_revert.txt=flagged,flagged \
+	$(MODEL_CASE_DIR)/top_revert_4err.txt=corrected,flagged
 
 $(MODEL_BUILD)/libcgf_model.so: $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
@@ -35,6 +47,14 @@ $(MODEL_BUILD)/cgf_threshold: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_thres
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/cgf_threshold.c -lm -lpthread
 
+$(MODEL_BUILD)/cgf_dead_patterns: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_dead_patterns.c
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/cgf_dead_patterns.c -lm
+
+$(MODEL_BUILD)/cgf_revert_case: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_revert_case.c
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/cgf_revert_case.c -lm
+
 # Verilator compiles the model sources as C++ together with the smoke testbench
 $(MODEL_DPI_BIN): $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_model_dpi.h $(MODEL_DIR)/cgf_model_dpi.svh \
 		$(MODEL_DIR)/cgf_model_dpi_tb.sv
@@ -44,8 +64,12 @@ $(MODEL_DPI_BIN): $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/cgf_model_dpi.h $
 		$(MODEL_DIR)/cgf_model_dpi_tb.sv $(MODEL_DPI_SRCS) > $(MODEL_BUILD)/dpi_build.log 2>&1 \
 		|| { tail -30 $(MODEL_BUILD)/dpi_build.log; exit 1; }
 
-test-model: $(MODEL_BUILD)/cgf_model_test $(MODEL_BUILD)/libcgf_model.so $(MODEL_DPI_BIN)
+test-model: $(MODEL_BUILD)/cgf_model_test $(MODEL_BUILD)/libcgf_model.so $(MODEL_DPI_BIN) \
+		$(MODEL_BUILD)/cgf_dead_patterns $(MODEL_BUILD)/cgf_revert_case
 	$(MODEL_BUILD)/cgf_model_test
+	$(MODEL_BUILD)/cgf_dead_patterns case $(MODEL_CASES)
+	$(MODEL_BUILD)/cgf_dead_patterns show -s 1 -k 12 | cmp - $(MODEL_CASE_DIR)/top_dead_4x4_revert.txt
+	$(MODEL_BUILD)/cgf_revert_case 1 4.0e-3 2 write | cmp - $(MODEL_CASE_DIR)/top_revert_4err.txt
 	$(MODEL_DPI_BIN)
 	$(PYTHON) $(MODEL_DIR)/check_galois.py $(MODEL_BUILD)/libcgf_model.so
 	$(PYTHON) $(MODEL_DIR)/check_reedsolo.py $(MODEL_BUILD)/libcgf_model.so
@@ -69,3 +93,14 @@ bound-check: $(MODEL_BUILD)/cgf_threshold
 		> $(MODEL_BUILD)/bound_scan.log || { cat $(MODEL_BUILD)/bound_scan.log; exit 1; }
 	@cat $(MODEL_BUILD)/bound_scan.log
 	$(PYTHON) $(MODEL_DIR)/dead_pattern_bound.py --check $(MODEL_BUILD)/bound_scan.log
+
+revert-table: $(MODEL_BUILD)/cgf_threshold
+	$(MODEL_BUILD)/cgf_threshold table -s $(MODEL_SEED) -n $(MODEL_BLOCKS) -t $(MODEL_THREADS) \
+		-b $(MODEL_TABLE_BERS) -d $(MODEL_TABLE_DECODERS) > $(MODEL_BUILD)/revert_table.log \
+		|| { cat $(MODEL_BUILD)/revert_table.log; exit 1; }
+	@cat $(MODEL_BUILD)/revert_table.log
+
+# Every seeded 4x4 pattern must be flagged
+dead-4x4: $(MODEL_BUILD)/cgf_dead_patterns
+	$(MODEL_BUILD)/cgf_dead_patterns case $(MODEL_CASES)
+	$(MODEL_BUILD)/cgf_dead_patterns count -s $(MODEL_DEAD_SEED) -n $(MODEL_DEAD_PATTERNS)
