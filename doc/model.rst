@@ -22,13 +22,17 @@ Sources
    * - ``cgf_dec.c``
      - Product decoder, reverting, half-pass syndrome snapshots
    * - ``cgf_stream.c``
-     - Transmit and receive streams, scrambler, line channel
+     - Transmit and receive streams, scrambler, line channel, FEC mode changes and bypass
    * - ``cgf_rs.c``
      - RS(255,239) over GF(256), 16-way interleave of a frame row
    * - ``cgf_model_dpi.c``, ``cgf_model_dpi.h``, ``cgf_model_dpi.svh``
      - DPI wrappers and their SystemVerilog imports
    * - ``cgf_threshold.c``
-     - Threshold bisection and block error rate scans
+     - Threshold bisection, block error rate scans and the reverting comparison table
+   * - ``cgf_dead_patterns.c``
+     - Seeded 4x4 dead patterns and case files decoded with reverting on and off
+   * - ``cgf_revert_case.c``
+     - Search of the seeded blocks for the case file ``top_revert_4err.txt``
    * - ``cgf_model_test.c``, ``cgf_model_dpi_tb.sv``, ``check_galois.py``, ``check_reedsolo.py``
      - Self-tests and cross-checks
    * - ``dead_pattern_bound.py``
@@ -53,26 +57,76 @@ After the last column pass the block is uncorrectable if any syndrome is nonzero
 Reverting rules
 ~~~~~~~~~~~~~~~
 
-We chose the simplest rule set that gives the same result as reverting every marked row at the end of its row pass. The reference decoder in the self-test implements that immediate form independently, and the two agree on every block tried.
+The default rule set (``CGF_RVT_LOAD_VETO``) defers each undo to the next column pass and gives the same result as reverting every marked row at the end of its row pass. The reference decoder in the self-test implements that immediate form independently, and the two agree on every block tried.
 
-1. Row pass k clears every revert mark before it starts. Marks therefore live for one row pass and the column pass after it, and a row that later decodes successfully carries no stale mark.
-2. In row pass k (k >= 2), a row that was clean at the start of column pass k-1, has a nonzero syndrome and fails is marked. A row that succeeds makes its tentative flips firm by simply not being marked. A clean row whose syndrome is zero is left alone.
-3. At the start of column pass k the snapshot clean[r] = (SR[r] = 0) or mark[r] is taken. A marked row counts as clean because its syndrome returns to zero once its undos are applied during this pass.
-4. Before column c is decoded in column pass k (k >= 2), each tentative flip recorded for column c in column pass k-1 whose row is marked is undone: the bitmap bit, SC[c] and SR[row] are all updated. Column c is then decoded from the restored SC[c].
-5. A column pass flip on a row with clean[r] set is tentative and recorded for column c (at most three per column and pass). Flips on other rows are firm. The records of column pass k replace those of column pass k-1 when the pass ends.
-6. In the last column pass a column whose correction would touch any clean row is not corrected at all. No tentative flips are made in that pass.
-7. With reverting off, none of the above applies and every success is applied.
+1. When ``cgf_dec_run`` starts, zero[r] is set for every row whose syndrome is zero as loaded.
+2. Row pass k clears every revert mark before it starts. Marks therefore live for one row pass and the column pass after it, and a row that later decodes successfully carries no stale mark.
+3. In row pass k (k >= 2), a row that was clean at the start of column pass k-1, has a nonzero syndrome and fails is marked. A row that succeeds is decoded as usual and is not marked. A clean row whose syndrome is zero is left alone.
+4. At the start of column pass k the snapshot clean[r] = (SR[r] = 0) or mark[r] is taken. A marked row counts as clean because its syndrome returns to zero once its undos are applied during this pass.
+5. Before column c is decoded in column pass k (k >= 2), each tentative flip recorded for column c in column pass k-1 whose row is marked is undone. The bitmap bit, SC[c] and SR[row] are all updated. Column c is then decoded from the restored SC[c].
+6. A column whose successful decode would flip a row with zero[r] set is vetoed. None of its flips are applied and SC[c] keeps its syndrome, while its undos stay applied.
+7. Any other column pass flip on a row with clean[r] set is tentative and recorded for column c (at most three per column and pass). Flips on other rows are firm.
+8. Every column pass but the last rewrites the record of every column, an empty record included, and the records of column pass k replace those of column pass k-1 when the pass ends. The last column pass records nothing and is otherwise like the others.
+9. With reverting off, none of the above applies and every success is applied.
 
 Between row pass k and the undos of column pass k the stored syndromes still contain the tentative flips, so the row-pass boundary snapshots differ from the immediate form. Column-pass boundaries are identical in both forms.
+
+A record lists its rows in the order the solver returns the degrees (increasing degree, so decreasing row), and the undos of a column come out in record order.
+
+Note what a clean row does in the next row pass. Its syndrome is exactly that of its tentative flips, so with three or fewer of them the row decode finds those same positions and flips them back. Only a row with four or more tentative flips can fail and be marked. Rows that row pass 1 miscorrected onto a codeword count as clean, and the column passes that repair them make tentative flips that the next row pass tends to reject. A row with zero[r] set is never touched by a column flip, so it keeps a zero syndrome for the whole run and is never marked.
+
+Rule sets
+~~~~~~~~~
+
+The reverting argument of ``cgf_dec_run`` and ``cgf_rx_new`` selects the rule set. 1 (``CGF_RVT_ON``) selects the default, set 5, and the DPI passes its reverting argument through unchanged. Sets 2 to 4, 6 and 7 are kept for ``make revert-table``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Rule set
+   * - 0 (``CGF_RVT_OFF``)
+     - No reverting, every success is applied
+   * - 2 (``CGF_RVT_FAILED_ROW``)
+     - The earlier rules. No veto (rule 6), and in the last column pass a column whose correction would touch any clean row is withheld, that is not corrected at all
+   * - 3 (``CGF_RVT_WHOLE_COLUMN``)
+     - As 2, but when any row of a column's record is marked, every tentative flip of that record is undone, on the other rows too. A tentative bit that a successful row decode already flipped back is left as it is.
+   * - 4 (``CGF_RVT_FLIP_BACK``)
+     - As 2, but a clean row whose successful decode would flip back a bit recorded as tentative in column pass k-1 is marked instead, and its decode is not applied
+   * - 5 (``CGF_RVT_LOAD_VETO``)
+     - Rules 1 to 8 above, the default
+   * - 6 (``CGF_RVT_NO_WITHHOLD``)
+     - As 2 without the withholding, which is set 5 without the veto
+   * - 7 (``CGF_RVT_VETO_WITHHOLD``)
+     - As 2 with the veto, which is set 5 with the withholding
+
+All sets keep within the same schedule (undos only in the next column pass before the column is decoded, at most three undos and three flips per column). Sets 3 and 4 also need the tentative records of column pass k-1 looked up by row during row pass k, which the others do not.
+
+``make revert-table`` decodes blocks 0 to 1999 of base seed 1 at 3.8e-3, 3.9e-3, 4.0e-3 and 4.2e-3 with every rule set at seven iterations and without reverting at seven and ten. It prints the blocks with a residual error, the post-decoding BER, the undos of column passes 2 to 6 with the number of them that the same column flips again in the same pass, and the blocks with a residual error but no flag. It takes about a minute with 4 threads. The table and the choice of set 5 are in the section "Dynamic reverting" of the specification.
 
 Transmit, channel and receive
 -----------------------------
 
-The transmit model takes client info words, 239 per frame, writes FAS and MFAS into bytes 0 to 6 of info word 0, encodes row parity as rows complete and column parity at the block end, places the parity stream with the 18 frame row lag (block 0's first 18 frame rows carry zeros), scrambles and queues the 255 line words of each frame once the frame's last info word is pushed. The first word pushed is info word 0 of the frame with MFAS 0.
+The transmit model takes client info words, 239 per frame, writes FAS and MFAS into bytes 0 to 6 of info word 0 and the mode announcement into byte 13, encodes row parity as rows complete and column parity at the block end, places the parity stream with the 18 frame row lag (block 0's first 18 frame rows carry zeros), scrambles and queues the 255 line words of each frame once the frame's last info word is pushed. The first word pushed is info word 0 of the frame with MFAS 0.
 
 The channel acts on line words counted from line bit 0. It can add a binary symmetric channel with geometric gaps, the exact block patterns of ``cgf_pattern_block`` (block k starting at line bit 1,044,480 k), bursts at a given line bit (every bit flipped, or each with probability 1/2), and a bit slip that delays the stream by n bits from the current word on.
 
 The receive model takes aligned line words from the first word of block 0, descrambles, collects the information and the parity stream of each block, and decodes a block when frame row 47 of the block has arrived (after frame 3 of the next block). It then queues the block's 1912 corrected info words with their frame start and uncorrectable flags. It keeps the per-block results and the full decoder state (bitmap and snapshots) of the last four blocks.
+
+FEC modes and bypass
+~~~~~~~~~~~~~~~~~~~~
+
+Both models start in super-FEC mode with no change pending. Without a request they behave as a plain super-FEC link, and byte 13 of every frame carries 0x3F (super-FEC, nothing pending).
+
+A change request (``cgf_tx_request``, mode and a lead L of 32 to 62) waits for the next block start, which is the push of info word 0 of a frame whose frame count is a multiple of 8. At each block start the transmitter first counts a pending change down, switching its mode when the count reaches zero, and then takes a waiting request with d = L. Byte 13 of every frame is then ``{next mode, d}`` while a change is pending and ``{active mode, 63}`` otherwise. A request made while another one waits or counts down is refused with 1, and a lead or mode out of range with -1. The testbench calls it in the cycle in which it drives ``cfg_fec_commit``, so it must commit away from a block start to keep the model and the design on the same block.
+
+The FEC lanes of a frame row follow the table of the interface page ("Mode control"). In an RS block, ``cgf_rs_encode_frow`` writes the parity of frame rows 18 to 31, and of rows 0 to 17 too when the block before was also RS. Rows 0 to 17 after a super-FEC block keep that block's parity stream, and rows 0 to 17 of a super-FEC block after an RS block are zero. The super-FEC encoder runs in both modes, but its parity is placed only as the table says.
+
+The receive model takes the mode and the bypass setting of a block when the block's first line word is pushed. ``cgf_rx_bypass`` sets the level that the next block start takes. Byte 13 of frame row 0 of each frame is read after descrambling and before any correction, and after frame 7 of block b the eight bytes are voted. If at least 5 of them are equal with a mode of 0 or 1 and d from 1 to 62, a switch to that mode is scheduled at block b + d, replacing any earlier schedule. The model is always in frame and in multiframe, so every frame votes.
+
+In an RS block each frame row is RS decoded from its own 4080 bytes as the frame arrives, and the corrections of the information lanes are written into the stored words unless the block is in bypass. Frame rows 0 to 17 of an RS block whose previous block was super-FEC (or of block 0) are not decoded and count 16 uncorrectable codewords each. A codeword counts as corrected when the decoder fixed 1 to 8 symbols and as uncorrectable when it failed. The super-FEC decoder is not run on an RS block, whose result entry is all zero. Its words are queued at the same point as those of a super-FEC block, so the output order does not depend on the mode. A word of an RS block is flagged when one of its four lanes is in a frame row that was not decoded or holds an uncorrectable codeword. In a super-FEC block in bypass the decoder runs as usual and sets the flag, but its bitmap is not applied.
+
+For example, with a request for RS and L = 32 pushed during block 0, block 1 announces 0x60 (RS, d = 32), block 32 announces 0x41, and block 33 is the first RS block and announces 0x7F. Its info words 0 to 1075 are flagged and it counts 288 uncorrectable codewords before any channel error.
 
 DPI API
 -------
@@ -103,9 +157,27 @@ Include ``cgf_model_dpi.svh`` inside the testbench module and compile ``cgf_mode
    * - ``cgf_dpi_rx_flip(rx, blk, r, c)``, ``_rx_snap_row(rx, blk, b, r)``, ``_rx_snap_col(rx, blk, b, c)``
      - Bitmap bit and SR or SC at boundary b, for the last four blocks (-1 otherwise)
    * - ``cgf_dpi_dec_new()``, ``_dec_clear``, ``_dec_add_error(dec, r, c)``, ``_dec_load_pattern(dec, seed, blk, ber)``, ``_dec_run(dec, rev, iter, uncorr, ones, zeros)``, ``_dec_flip``, ``_dec_snap_row``, ``_dec_snap_col``
-     - Stand-alone decoder on an error pattern over the zero codeword, for unit testbenches
+     - Stand-alone decoder on an error pattern over the zero codeword, for unit testbenches. ``rev`` is a rule set value
+   * - ``cgf_dpi_dec_mark(dec, k, r)``, ``_dec_clean(dec, k, r)``
+     - Revert mark of row r set in row pass k, and clean[r] of column pass k (0 or 1, -1 outside the run)
+   * - ``cgf_dpi_dec_rec(dec, k, c, e)``, ``_dec_rec_tentative(dec, k, c, e)``
+     - Row of entry e (0 to 2) of the record that column pass k wrote for column c, -1 past the last entry. The second call gives the entry's tentative bit, which is 1 for every entry because the model records tentative flips only
+   * - ``cgf_dpi_dec_undo(dec, k, c, e)``
+     - Row of undo e applied to column c in column pass k, -1 past the last undo
+   * - ``cgf_dpi_dec_vetoed(dec, k, c)``
+     - 1 when column c was vetoed in column pass k. With sets 2 to 4 and 7 a correction withheld in the last column pass also counts as vetoed there
+   * - ``cgf_dpi_dec_load_zero(dec, r)``
+     - 1 when row r had a zero syndrome at load (-1 outside 0 to 1015)
+   * - ``cgf_dpi_dec_withheld(dec, c)``
+     - ``_dec_vetoed`` of the last column pass, kept for older testbenches
    * - ``cgf_dpi_rs_encode_frow(din, dout)``, ``cgf_dpi_rs_decode_frow(din, dout, uncorr, corrected)``
      - RS on one 4080-byte frame row (byte 0 in bits 32639:32632). ``corrected`` holds a 4-bit count per subrow, subrow i in bits 4i+3:4i. Decode returns the number of uncorrectable subrows
+   * - ``cgf_dpi_tx_request(tx, mode, lead)``, ``_tx_mode(tx)``, ``_tx_pending(tx)``, ``_tx_announce(tx)``
+     - Change request (0 taken, 1 pending, -1 out of range), active mode, pending flag and byte 13 of the frame being pushed
+   * - ``cgf_dpi_rx_bypass(rx, on)``, ``_rx_mode(rx)``, ``_rx_started(rx)``
+     - Bypass for the next block start, the mode of the block being received and the number of blocks started
+   * - ``cgf_dpi_rx_block_status(rx, blk, mode, bypass, rs_corrected, rs_uncorr, vote_mode, vote_dist, vote_count)``
+     - Mode and bypass of a started block, its corrected and uncorrectable RS codewords so far, and its vote (``vote_mode`` -1 when no frame carried a valid announcement). Returns -1 for a block not started
 
 Tests
 -----
@@ -124,19 +196,23 @@ Tests
    * - ``cgf_model_test``: product encoder
      - All 2039 component syndromes zero, virtual zeros zero, parity stream round trip, position mapping
    * - ``cgf_model_test``: product decoder
-     - 12 seeded blocks from 2.0e-3 to 4.6e-3, reverting on and off, 7 and 10 iterations, against a reference that recomputes every syndrome from the array and reverts at the end of the row pass: bitmap, flag, flip counts, column syndromes at every column-pass boundary, final row syndromes. Reverts, withheld columns and failing blocks must all occur
+     - 12 seeded blocks from 2.0e-3 to 4.6e-3 at 7 and 10 iterations, against a reference that recomputes every syndrome from the array and reverts at the end of the row pass. Seven blocks use the default rules, one the earlier rules (set 2) and four no reverting. Compared are the bitmap, flag, flip counts, column syndromes at every column-pass boundary, final row syndromes, the load vector, and per pass the marks, clean snapshot, records (empty ones included), undos and vetoed columns. Reverts, vetoes, a withholding of set 2 and failing blocks must all occur
    * - ``cgf_model_test``: dead patterns
      - 50 isolated 4x4 patterns away from row 0 are flagged and none of their bits is flipped
    * - ``cgf_model_test``: streams
-     - Three blocks through transmit, the pattern channel at 2.5e-3 and receive: FAS on the line, every info word back, flip count equal to the injected count
+     - Three blocks through transmit, the pattern channel at 2.5e-3 and receive: FAS on the line, every info word back with 0x3F in byte 13, flip count equal to the injected count
    * - ``cgf_model_test``: RS
      - 2,000 codewords with 0 to 11 byte errors
+   * - ``cgf_model_test``: FEC mode changes
+     - 70 blocks with a change to RS (L = 32, switch at block 33) and back (L = 32, switch at block 67), and a request while pending that must be refused. Byte errors in every RS codeword (0 to 8, and 20 in one codeword of blocks 34 and 65), super-FEC errors at 2.5e-3 in blocks 31, 32, 67 and 68, bypass in blocks 35 (RS) and 68 (super-FEC), and 3 of 8 errored announcement bytes in every announcing block, except block 20 where 4 frames agree on a wrong switch. Checks the announcement of every frame, the zero FEC area of rows 0 to 17 of block 67, the mode, bypass, vote and RS counts of every block, and every word and flag against the sent words with the errors that no correction removes
+   * - ``cgf_dead_patterns case``
+     - ``top_dead_4x4.txt`` and ``top_dead_4x4_revert.txt`` flagged with reverting on and off, ``top_revert_4err.txt`` corrected with reverting on and flagged with it off. The two generated case files must come out of their generators unchanged
    * - ``cgf_model_dpi_tb``
      - The imports from Verilator: a component decode, one block through transmit, channel and receive, and an RS frame row
    * - ``check_galois.py``
      - Generator against ``galois.BCH(1023, 993)``, then for lengths 1023, 869, 1016 and 1015: parity of 150 messages, decode of 150 words of every weight 0 to 3, and 150 weight-4 words that must be rejected by both or miscorrected by both to the same codeword
    * - ``check_reedsolo.py``
-     - 400 codewords with 0 to 16 byte errors against ``reedsolo.RSCodec(16)``: same encoding, up to 8 errors corrected, above 8 rejected by both or decoded by both to the same word. Also 20 interleaved frame rows
+     - 400 codewords with 0 to 16 byte errors against ``reedsolo.RSCodec(16)``: same encoding, up to 8 errors corrected, above 8 rejected by both or decoded by both to the same word. Also 20 interleaved frame rows, and the streams with a change to RS: the parity of the 94 RS frame rows sent, and the 3,824 words of two RS blocks with 0 to 12 byte errors per codeword received as reedsolo corrects them, flagged where it fails
 
 Decoding threshold
 ------------------
@@ -150,8 +226,8 @@ Decoding threshold
      - Highest BER with no residual error
      - First failing grid BER
    * - Reverting on, 7 iterations
-     - 3.76e-3
-     - 3.77e-3 (2 blocks)
+     - 3.79e-3
+     - 3.80e-3 (2 blocks)
    * - Reverting off, 7 iterations
      - 3.76e-3
      - 3.77e-3 (3 blocks)
@@ -159,7 +235,7 @@ Decoding threshold
      - 3.83e-3
      - 3.84e-3 (3 blocks)
 
-The RTL target is therefore 3.76e-3 with these 2,000 blocks. Note that the search assumes the error count rises with BER, which is not exact near the threshold. With reverting on, one block (block 1707) fails at 3.72e-3, below the figure, while 3.73e-3 to 3.76e-3 decode cleanly. With reverting off the same block decodes at 3.72e-3 with 10 iterations but not with 7. Reverting gives no gain in this figure with the rules above.
+The RTL target stays 3.76e-3 with these 2,000 blocks, which the default rules decode without a residual error. Note that the search assumes the error count rises with BER, which is not exact near the threshold. With reverting on, block 1707 fails at 3.72e-3 and two blocks fail at 3.78e-3, while 3.73e-3 to 3.77e-3 and 3.79e-3 decode cleanly. With reverting off block 1707 also fails at 3.72e-3, and it decodes there with 10 iterations. The block error rates above the threshold are in the section "Dynamic reverting" of the specification.
 
 Dead-pattern bound
 ------------------
@@ -177,16 +253,54 @@ The sum is a lower bound for two reasons. First, a component holding four or fiv
      - Block errors of 2,000
      - Measured rate
      - Bound
-   * - 3.77e-3
+   * - 3.78e-3
      - 2
      - 1.0e-3
-     - 3.3e-18
-   * - 3.78e-3
-     - 4
-     - 2.0e-3
      - 3.5e-18
+   * - 3.80e-3
+     - 2
+     - 1.0e-3
+     - 3.8e-18
+
+Dead 4x4 patterns
+-----------------
+
+``make dead-4x4`` decodes 200 seeded 4x4 patterns (four random rows and four random columns, a draw that puts row 0 on a virtual zero is repeated, no other errors) at seven iterations with reverting on and off. The four rows of such a pattern have the same syndrome apart from the length of row 0, and so do the four columns, so either all four rows accept their four errors (and miscorrect onto the same three columns) or none does, and likewise for the columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows accept
+     - Columns accept
+     - Patterns of 200
+     - Without reverting
+     - With reverting
+   * - No
+     - No
+     - 145
+     - Nothing is flipped, flagged with 16 wrong bits
+     - The same
+   * - Yes
+     - No
+     - 28
+     - The rows grow the pattern to 4x7, which no column accepts, flagged with 28 wrong bits
+     - The same
+   * - No
+     - Yes
+     - 22
+     - The columns grow the pattern to 7x4, flagged with 28 wrong bits
+     - Every column is vetoed, flagged with 16 wrong bits
+   * - Yes
+     - Yes
+     - 5
+     - The rows grow the pattern to 4x7 and the columns to 7x7, a product codeword of weight 49, with no flag
+     - The rows grow the pattern to 4x7, every column is vetoed, flagged with 28 wrong bits
+
+So with reverting all 200 patterns are flagged, and without it 5 end on another codeword with no flag. The columns of such a pattern always add three rows that were free of errors at load, which is what the veto catches. The target fails if any pattern ends other than its class predicts, with the wrong-bit counts above, or if any is unflagged with reverting.
+
+The same target, and ``make test-model``, decode the case files of the top-level tests. ``top_dead_4x4.txt`` (rows 100 to 103, columns 200 to 203) is in the first class and is flagged with reverting on and off. ``top_dead_4x4_revert.txt`` is pattern 12 of seed 1, in the third class. ``top_revert_4err.txt`` is block 1 of seed 1 at 4.0e-3, the first block that ``cgf_revert_case`` accepts. The search asks for a row with four errors that row pass 1 miscorrects and that ends wrong without reverting, an undo on that row that the same column does not make again in its pass, and a block that decodes with reverting. In that block row 536 holds errors at columns 230, 353, 723 and 767, and column pass 6 undoes its tentative flip at column 602. Without reverting the block is flagged with 75 wrong bits.
 
 Limits
 ------
 
-The transmit model always places a frame-start word in slot 0, so the client realignment rules of the interface page (underrun zeros and discards) are left to the testbench. It does not write the in-band mode announcement byte (frame row 0, byte 13), and the receive model has no aligner: it expects aligned words from the first word of block 0 and decodes every block. Decode cuts, out-of-frame blocks and mode changes are not modelled.
+The transmit model always places a frame-start word in slot 0, so the client realignment rules of the interface page (underrun zeros and discards) are left to the testbench. The receive model has no aligner. It expects aligned words from the first word of block 0, decodes every block and counts every frame as in frame and in multiframe, so every frame takes part in the vote. Decode cuts and out-of-frame blocks are not modelled, and neither are the frame rows that the design leaves undecoded and uncounted because they arrived out of frame. Both models start in super-FEC mode with bypass off, as after both resets.

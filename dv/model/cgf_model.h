@@ -54,6 +54,15 @@ extern "C" {
 #define CGF_RS_T 8
 #define CGF_RS_WAYS 16
 
+/* FEC modes and the in-band announcement in frame row 0, byte 13 */
+#define CGF_MODE_SFEC 0
+#define CGF_MODE_RS 1
+#define CGF_ANN_BYTE 13
+#define CGF_ANN_NONE 63
+#define CGF_LEAD_MIN 32
+#define CGF_LEAD_MAX 62
+#define CGF_VOTE_MIN 5
+
 /* Syndrome word {S5, S3, S1}, S1 in bits 9:0 */
 #define CGF_SYN_S1(s) ((unsigned)(s) & 0x3ffu)
 #define CGF_SYN_S3(s) (((unsigned)(s) >> 10) & 0x3ffu)
@@ -123,7 +132,21 @@ typedef struct {
   long residual;
   long reverts;
   long withheld;
+  long vetoes;
 } cgf_dec_result;
+
+/* Reverting rule sets, the reverting argument of cgf_dec_run and cgf_rx_new */
+#define CGF_RVT_OFF 0
+#define CGF_RVT_ON 1
+#define CGF_RVT_FAILED_ROW 2
+#define CGF_RVT_WHOLE_COLUMN 3
+#define CGF_RVT_FLIP_BACK 4
+#define CGF_RVT_LOAD_VETO 5
+/* the failed-row set with one change each of the load veto set, for comparison */
+#define CGF_RVT_NO_WITHHOLD 6
+#define CGF_RVT_VETO_WITHHOLD 7
+#define CGF_RVT_LAST CGF_RVT_VETO_WITHHOLD
+#define CGF_RVT_DEFAULT CGF_RVT_LOAD_VETO
 
 cgf_dec *cgf_dec_new(void);
 void cgf_dec_free(cgf_dec *dec);
@@ -137,6 +160,16 @@ int cgf_dec_boundaries(const cgf_dec *dec);
 uint32_t cgf_dec_snap_row(const cgf_dec *dec, int boundary, int row);
 uint32_t cgf_dec_snap_col(const cgf_dec *dec, int boundary, int col);
 
+/* Reverting state per pass k = 1 to iterations, -1 or 0 outside the run */
+int cgf_dec_mark(const cgf_dec *dec, int pass, int row);
+int cgf_dec_clean(const cgf_dec *dec, int pass, int row);
+int cgf_dec_rec(const cgf_dec *dec, int pass, int col, int entry);
+int cgf_dec_rec_tentative(const cgf_dec *dec, int pass, int col, int entry);
+int cgf_dec_undo(const cgf_dec *dec, int pass, int col, int entry);
+int cgf_dec_vetoed(const cgf_dec *dec, int pass, int col);
+int cgf_dec_load_zero(const cgf_dec *dec, int row);
+int cgf_dec_withheld(const cgf_dec *dec, int col);
+
 /* Transmit side: client info words in, line words out */
 typedef struct cgf_tx cgf_tx;
 cgf_tx *cgf_tx_new(void);
@@ -145,6 +178,10 @@ int cgf_tx_push(cgf_tx *tx, const uint8_t *info_word, int sof);
 int cgf_tx_pop(cgf_tx *tx, uint8_t *line_word);
 int cgf_tx_slot(const cgf_tx *tx);
 long cgf_tx_frames(const cgf_tx *tx);
+int cgf_tx_request(cgf_tx *tx, int mode, int lead);
+int cgf_tx_mode(const cgf_tx *tx);
+int cgf_tx_pending(const cgf_tx *tx);
+int cgf_tx_announce(const cgf_tx *tx);
 
 /* Receive expectation: aligned line words in, corrected info words out */
 typedef struct cgf_rx cgf_rx;
@@ -155,6 +192,22 @@ int cgf_rx_pop(cgf_rx *rx, uint8_t *info_word, int *sof, int *uncorr);
 long cgf_rx_blocks(const cgf_rx *rx);
 int cgf_rx_block_result(const cgf_rx *rx, long block, cgf_dec_result *res);
 const cgf_dec *cgf_rx_block_dec(const cgf_rx *rx, long block);
+
+/* Mode, bypass, RS counts and announcement vote of one received block */
+typedef struct {
+  int mode;
+  int bypass;
+  int rs_corrected;
+  int rs_uncorr;
+  int vote_mode;
+  int vote_dist;
+  int vote_count;
+} cgf_rx_block;
+
+void cgf_rx_bypass(cgf_rx *rx, int on);
+int cgf_rx_mode(const cgf_rx *rx);
+long cgf_rx_started(const cgf_rx *rx);
+int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status);
 
 /* Scrambler */
 void cgf_scramble_frame(uint8_t *frame_bytes);

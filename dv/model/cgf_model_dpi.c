@@ -64,6 +64,14 @@ int cgf_dpi_tx_pop(void *tx, svBitVecVal *line) {
 
 int cgf_dpi_tx_slot(void *tx) { return cgf_tx_slot((cgf_tx *)tx); }
 
+int cgf_dpi_tx_request(void *tx, int mode, int lead) { return cgf_tx_request((cgf_tx *)tx, mode, lead); }
+
+int cgf_dpi_tx_mode(void *tx) { return cgf_tx_mode((cgf_tx *)tx); }
+
+int cgf_dpi_tx_pending(void *tx) { return cgf_tx_pending((cgf_tx *)tx); }
+
+int cgf_dpi_tx_announce(void *tx) { return cgf_tx_announce((cgf_tx *)tx); }
+
 /* Channel */
 
 void *cgf_dpi_chan_new(long long seed, double ber) { return cgf_chan_new((uint64_t)seed, ber); }
@@ -163,6 +171,26 @@ int cgf_dpi_rx_snap_col(void *rx, int block, int boundary, int col) {
   return dec ? (int)cgf_dec_snap_col(dec, boundary, col) : -1;
 }
 
+void cgf_dpi_rx_bypass(void *rx, int on) { cgf_rx_bypass((cgf_rx *)rx, on); }
+
+int cgf_dpi_rx_mode(void *rx) { return cgf_rx_mode((cgf_rx *)rx); }
+
+int cgf_dpi_rx_started(void *rx) { return (int)cgf_rx_started((cgf_rx *)rx); }
+
+int cgf_dpi_rx_block_status(void *rx, int block, int *mode, int *bypass, int *rs_corrected, int *rs_uncorr,
+                            int *vote_mode, int *vote_dist, int *vote_count) {
+  cgf_rx_block st;
+  if (cgf_rx_block_status((cgf_rx *)rx, block, &st)) return -1;
+  *mode = st.mode;
+  *bypass = st.bypass;
+  *rs_corrected = st.rs_corrected;
+  *rs_uncorr = st.rs_uncorr;
+  *vote_mode = st.vote_mode;
+  *vote_dist = st.vote_dist;
+  *vote_count = st.vote_count;
+  return 0;
+}
+
 /* Stand-alone decoder on an error pattern over the zero codeword */
 
 typedef struct {
@@ -229,6 +257,28 @@ int cgf_dpi_dec_snap_row(void *dec, int boundary, int row) {
 int cgf_dpi_dec_snap_col(void *dec, int boundary, int col) {
   return (int)cgf_dec_snap_col(((dpi_dec *)dec)->dec, boundary, col);
 }
+
+int cgf_dpi_dec_mark(void *dec, int pass, int row) { return cgf_dec_mark(((dpi_dec *)dec)->dec, pass, row); }
+
+int cgf_dpi_dec_clean(void *dec, int pass, int row) { return cgf_dec_clean(((dpi_dec *)dec)->dec, pass, row); }
+
+int cgf_dpi_dec_rec(void *dec, int pass, int col, int entry) {
+  return cgf_dec_rec(((dpi_dec *)dec)->dec, pass, col, entry);
+}
+
+int cgf_dpi_dec_rec_tentative(void *dec, int pass, int col, int entry) {
+  return cgf_dec_rec_tentative(((dpi_dec *)dec)->dec, pass, col, entry);
+}
+
+int cgf_dpi_dec_undo(void *dec, int pass, int col, int entry) {
+  return cgf_dec_undo(((dpi_dec *)dec)->dec, pass, col, entry);
+}
+
+int cgf_dpi_dec_vetoed(void *dec, int pass, int col) { return cgf_dec_vetoed(((dpi_dec *)dec)->dec, pass, col); }
+
+int cgf_dpi_dec_load_zero(void *dec, int row) { return cgf_dec_load_zero(((dpi_dec *)dec)->dec, row); }
+
+int cgf_dpi_dec_withheld(void *dec, int col) { return cgf_dec_withheld(((dpi_dec *)dec)->dec, col); }
 
 /* RS on one frame row */
 

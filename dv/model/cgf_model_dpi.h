@@ -18,6 +18,10 @@ void cgf_dpi_tx_free(void *tx);
 int cgf_dpi_tx_push(void *tx, const svBitVecVal *data, svBit sof);
 int cgf_dpi_tx_pop(void *tx, svBitVecVal *line);
 int cgf_dpi_tx_slot(void *tx);
+int cgf_dpi_tx_request(void *tx, int mode, int lead);
+int cgf_dpi_tx_mode(void *tx);
+int cgf_dpi_tx_pending(void *tx);
+int cgf_dpi_tx_announce(void *tx);
 
 void *cgf_dpi_chan_new(long long seed, double ber);
 void cgf_dpi_chan_free(void *chan);
@@ -40,6 +44,11 @@ int cgf_dpi_rx_result(void *rx, int block, int *uncorr, int *ones, int *zeros);
 int cgf_dpi_rx_flip(void *rx, int block, int row, int col);
 int cgf_dpi_rx_snap_row(void *rx, int block, int boundary, int row);
 int cgf_dpi_rx_snap_col(void *rx, int block, int boundary, int col);
+void cgf_dpi_rx_bypass(void *rx, int on);
+int cgf_dpi_rx_mode(void *rx);
+int cgf_dpi_rx_started(void *rx);
+int cgf_dpi_rx_block_status(void *rx, int block, int *mode, int *bypass, int *rs_corrected, int *rs_uncorr,
+                            int *vote_mode, int *vote_dist, int *vote_count);
 
 void *cgf_dpi_dec_new(void);
 void cgf_dpi_dec_free(void *dec);
@@ -50,6 +59,14 @@ void cgf_dpi_dec_run(void *dec, int reverting, int iterations, int *uncorr, int 
 int cgf_dpi_dec_flip(void *dec, int row, int col);
 int cgf_dpi_dec_snap_row(void *dec, int boundary, int row);
 int cgf_dpi_dec_snap_col(void *dec, int boundary, int col);
+int cgf_dpi_dec_mark(void *dec, int pass, int row);
+int cgf_dpi_dec_clean(void *dec, int pass, int row);
+int cgf_dpi_dec_rec(void *dec, int pass, int col, int entry);
+int cgf_dpi_dec_rec_tentative(void *dec, int pass, int col, int entry);
+int cgf_dpi_dec_undo(void *dec, int pass, int col, int entry);
+int cgf_dpi_dec_vetoed(void *dec, int pass, int col);
+int cgf_dpi_dec_load_zero(void *dec, int row);
+int cgf_dpi_dec_withheld(void *dec, int col);
 
 void cgf_dpi_rs_encode_frow(const svBitVecVal *din, svBitVecVal *dout);
 int cgf_dpi_rs_decode_frow(const svBitVecVal *din, svBitVecVal *dout, svBitVecVal *uncorr, svBitVecVal *corrected);

@@ -28,6 +28,14 @@ import "DPI-C" function int cgf_dpi_tx_pop(
   output bit [511:0] line
 );
 import "DPI-C" function int cgf_dpi_tx_slot(input chandle tx);
+import "DPI-C" function int cgf_dpi_tx_request(
+  input chandle tx,
+  input int mode,
+  input int lead
+);
+import "DPI-C" function int cgf_dpi_tx_mode(input chandle tx);
+import "DPI-C" function int cgf_dpi_tx_pending(input chandle tx);
+import "DPI-C" function int cgf_dpi_tx_announce(input chandle tx);
 
 // Channel
 import "DPI-C" function chandle cgf_dpi_chan_new(
@@ -117,6 +125,25 @@ import "DPI-C" function int cgf_dpi_rx_snap_col(
   input int col
 );
 
+// FEC mode, bypass and RS counts of the receive expectation
+import "DPI-C" function void cgf_dpi_rx_bypass(
+  input chandle rx,
+  input int on
+);
+import "DPI-C" function int cgf_dpi_rx_mode(input chandle rx);
+import "DPI-C" function int cgf_dpi_rx_started(input chandle rx);
+import "DPI-C" function int cgf_dpi_rx_block_status(
+  input  chandle rx,
+  input  int     block,
+  output int     mode,
+  output int     bypass,
+  output int     rs_corrected,
+  output int     rs_uncorr,
+  output int     vote_mode,
+  output int     vote_dist,
+  output int     vote_count
+);
+
 // Stand-alone block decoder
 import "DPI-C" function chandle cgf_dpi_dec_new();
 import "DPI-C" function void cgf_dpi_dec_free(input chandle dec);
@@ -153,6 +180,51 @@ import "DPI-C" function int cgf_dpi_dec_snap_row(
 import "DPI-C" function int cgf_dpi_dec_snap_col(
   input chandle dec,
   input int boundary,
+  input int col
+);
+
+// Reverting state of pass k after a run, -1 when absent
+import "DPI-C" function int cgf_dpi_dec_mark(
+  input chandle dec,
+  input int pass,
+  input int row
+);
+import "DPI-C" function int cgf_dpi_dec_clean(
+  input chandle dec,
+  input int pass,
+  input int row
+);
+import "DPI-C" function int cgf_dpi_dec_rec(
+  input chandle dec,
+  input int pass,
+  input int col,
+  input int entry
+);
+import "DPI-C" function int cgf_dpi_dec_rec_tentative(
+  input chandle dec,
+  input int pass,
+  input int col,
+  input int entry
+);
+import "DPI-C" function int cgf_dpi_dec_undo(
+  input chandle dec,
+  input int pass,
+  input int col,
+  input int entry
+);
+import "DPI-C" function int cgf_dpi_dec_vetoed(
+  input chandle dec,
+  input int pass,
+  input int col
+);
+import "DPI-C" function int cgf_dpi_dec_load_zero(
+  input chandle dec,
+  input int row
+);
+
+// Vetoes of the last column pass
+import "DPI-C" function int cgf_dpi_dec_withheld(
+  input chandle dec,
   input int col
 );
 

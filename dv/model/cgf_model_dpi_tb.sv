@@ -59,7 +59,7 @@ module cgf_model_dpi_tb;
       for (int s = 0; s < INFO_WORDS; s++) begin
         for (int k = 0; k < 16; k++) word[32*k+:32] = $urandom;
         expect_eq("tx frame start", longint'(cgf_dpi_tx_push(tx, word, s == 0)), longint'(0));
-        if (s == 0) word[511:456] = {48'hF6F6F6282828, 8'(f)};
+        if (s == 0) word[511:400] = {48'hF6F6F6282828, 8'(f), word[455:408], 8'h3F};
         sent.push_back(word);
         while (cgf_dpi_tx_pop(
             tx, line

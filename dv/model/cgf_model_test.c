@@ -238,10 +238,21 @@ static uint32_t col_syn(const uint8_t *cur, int c) {
   return cgf_bch_syndrome(column, CGF_ROWS);
 }
 
-static int ref_product_decode(const uint8_t *rx, int reverting, int iterations, uint8_t *cur, uint32_t *col_snap) {
+/* reverting state of the reference per pass, bit k of ref_tentative for column pass k */
+static uint8_t ref_mark[CGF_MAX_ITER + 1][CGF_ROWS];
+static uint8_t ref_clean[CGF_MAX_ITER + 1][CGF_ROWS];
+static uint16_t ref_tentative[CGF_ARRAY_BITS];
+static uint8_t ref_vetoed[CGF_MAX_ITER + 1][CGF_COLS];
+static uint8_t ref_load_zero[CGF_ROWS];
+
+/* rules: CGF_RVT_OFF, CGF_RVT_LOAD_VETO or CGF_RVT_FAILED_ROW */
+static int ref_product_decode(const uint8_t *rx, int rules, int iterations, uint8_t *cur, uint32_t *col_snap) {
   static uint32_t syn[CGF_COLS];
   static uint8_t clean[CGF_ROWS];
   static uint8_t tentative[CGF_ARRAY_BITS];
+  int reverting = rules != CGF_RVT_OFF;
+  int veto = rules == CGF_RVT_LOAD_VETO;
+  int withhold = rules == CGF_RVT_FAILED_ROW;
   int pass;
   int r;
   int c;
@@ -251,6 +262,11 @@ static int ref_product_decode(const uint8_t *rx, int reverting, int iterations, 
   memcpy(cur, rx, CGF_ARRAY_BITS);
   memset(clean, 0, sizeof(clean));
   memset(tentative, 0, sizeof(tentative));
+  memset(ref_mark, 0, sizeof(ref_mark));
+  memset(ref_clean, 0, sizeof(ref_clean));
+  memset(ref_tentative, 0, sizeof(ref_tentative));
+  memset(ref_vetoed, 0, sizeof(ref_vetoed));
+  for (r = 0; r < CGF_ROWS; r++) ref_load_zero[r] = !row_syn(rx, r);
   for (pass = 1; pass <= iterations; pass++) {
     for (r = 0; r < CGF_ROWS; r++) syn[r] = row_syn(cur, r);
     for (r = 0; r < CGF_ROWS; r++) {
@@ -258,6 +274,7 @@ static int ref_product_decode(const uint8_t *rx, int reverting, int iterations, 
       int deg[3];
       if (!syn[r]) continue;
       if (ref_bch_decode(syn[r], cgf_row_len(r), &nerr, deg)) {
+        if (reverting && pass > 1 && clean[r]) ref_mark[pass][r] = 1;
         if (reverting && pass > 1 && clean[r])
           for (c = 0; c < CGF_COLS; c++)
             if (tentative[(long)r * CGF_COLS + c]) cur[(long)r * CGF_COLS + c] ^= 1;
@@ -267,19 +284,30 @@ static int ref_product_decode(const uint8_t *rx, int reverting, int iterations, 
     }
 
     for (r = 0; r < CGF_ROWS; r++) clean[r] = !row_syn(cur, r);
+    memcpy(ref_clean[pass], clean, sizeof(clean));
     memset(tentative, 0, sizeof(tentative));
     for (c = 0; c < CGF_COLS; c++) syn[c] = col_syn(cur, c);
     for (c = 0; c < CGF_COLS; c++) {
       int nerr;
       int deg[3];
       int touches = 0;
+      int touches_load_zero = 0;
       if (!syn[c] || ref_bch_decode(syn[c], cgf_col_len(c), &nerr, deg)) continue;
-      for (e = 0; e < nerr; e++) touches |= clean[CGF_COL_DEG_MAX - deg[e]];
-      if (reverting && pass == iterations && touches) continue;
+      for (e = 0; e < nerr; e++) {
+        touches |= clean[CGF_COL_DEG_MAX - deg[e]];
+        touches_load_zero |= ref_load_zero[CGF_COL_DEG_MAX - deg[e]];
+      }
+      if ((veto && touches_load_zero) || (withhold && pass == iterations && touches)) {
+        ref_vetoed[pass][c] = 1;
+        continue;
+      }
       for (e = 0; e < nerr; e++) {
         long at = (long)(CGF_COL_DEG_MAX - deg[e]) * CGF_COLS + c;
         cur[at] ^= 1;
-        if (reverting && clean[CGF_COL_DEG_MAX - deg[e]]) tentative[at] = 1;
+        if (reverting && clean[CGF_COL_DEG_MAX - deg[e]] && pass < iterations) {
+          tentative[at] = 1;
+          ref_tentative[at] |= (uint16_t)(1u << pass);
+        }
       }
     }
     for (c = 0; c < CGF_COLS; c++) col_snap[(pass - 1) * CGF_COLS + c] = col_syn(cur, c);
@@ -298,6 +326,7 @@ static void test_decoder(uint8_t *array, const uint8_t *info) {
   cgf_pattern pat;
   long reverts = 0;
   long withheld = 0;
+  long vetoes = 0;
   long residual_seen = 0;
   int blk;
   int i;
@@ -309,6 +338,7 @@ static void test_decoder(uint8_t *array, const uint8_t *info) {
 
   for (blk = 0; blk < 12; blk++) {
     int reverting = blk % 3 != 2;
+    int rules = !reverting ? CGF_RVT_OFF : blk == 3 ? CGF_RVT_FAILED_ROW : CGF_RVT_DEFAULT;
     int iterations = blk % 3 == 1 ? 10 : 7;
     double ber = bers[blk % 4];
     cgf_dec_result res;
@@ -326,8 +356,8 @@ static void test_decoder(uint8_t *array, const uint8_t *info) {
     for (i = 0; i < pat.count; i++) rx[(long)pat.row[i] * CGF_COLS + pat.col[i]] ^= 1;
 
     cgf_dec_load_array(dec, rx);
-    cgf_dec_run(dec, reverting, iterations, &res);
-    ref_uncorr = ref_product_decode(rx, reverting, iterations, ref, col_snap);
+    cgf_dec_run(dec, rules, iterations, &res);
+    ref_uncorr = ref_product_decode(rx, rules, iterations, ref, col_snap);
 
     for (i = 0; i < CGF_ARRAY_BITS; i++) {
       int flip = cgf_dec_bitmap(dec)[i];
@@ -350,20 +380,59 @@ static void test_decoder(uint8_t *array, const uint8_t *info) {
     for (r = 0; r < CGF_ROWS; r++)
       CHECK(cgf_dec_snap_row(dec, 2 * iterations, r) == row_syn(ref, r), "block %d row %d final syndrome", blk, r);
 
+    /* reverting state per pass against the reference: load vector, marks, snapshot, records, undos, vetoes */
+    for (r = 0; r < CGF_ROWS; r++)
+      CHECK(cgf_dec_load_zero(dec, r) == ref_load_zero[r], "block %d load zero of row %d", blk, r);
+    for (pass = 1; pass <= iterations; pass++) {
+      for (r = 0; r < CGF_ROWS; r++) {
+        CHECK(cgf_dec_mark(dec, pass, r) == (reverting ? ref_mark[pass][r] : 0), "block %d mark of row %d in pass %d",
+              blk, r, pass);
+        if (reverting)
+          CHECK(cgf_dec_clean(dec, pass, r) == ref_clean[pass][r], "block %d clean row %d in pass %d", blk, r, pass);
+      }
+      for (c = 0; c < CGF_COLS; c++) {
+        int entries = 0;
+        int undos = 0;
+        int e;
+        for (r = 0; r < CGF_ROWS; r++) {
+          uint16_t bits = ref_tentative[(long)r * CGF_COLS + c];
+          entries += (bits >> pass) & 1;
+          undos += pass > 1 && ref_mark[pass][r] && ((bits >> (pass - 1)) & 1);
+        }
+        for (e = 0; e < 3 && cgf_dec_rec(dec, pass, c, e) >= 0; e++)
+          CHECK((ref_tentative[(long)cgf_dec_rec(dec, pass, c, e) * CGF_COLS + c] >> pass) & 1,
+                "block %d record %d of column %d in pass %d", blk, e, c, pass);
+        CHECK(e == entries, "block %d column %d pass %d: %d records, reference %d", blk, c, pass, e, entries);
+        for (e = 0; e < 3 && cgf_dec_undo(dec, pass, c, e) >= 0; e++) {
+          r = cgf_dec_undo(dec, pass, c, e);
+          CHECK(ref_mark[pass][r] && ((ref_tentative[(long)r * CGF_COLS + c] >> (pass - 1)) & 1),
+                "block %d undo %d of column %d in pass %d", blk, e, c, pass);
+        }
+        CHECK(e == undos, "block %d column %d pass %d: %d undos, reference %d", blk, c, pass, e, undos);
+        CHECK(cgf_dec_vetoed(dec, pass, c) == ref_vetoed[pass][c], "block %d column %d vetoed in pass %d", blk, c,
+              pass);
+      }
+    }
+    for (c = 0; c < CGF_COLS; c++)
+      CHECK(cgf_dec_withheld(dec, c) == ref_vetoed[iterations][c], "block %d withheld column %d", blk, c);
+
     /* the pattern path gives the same result on the zero codeword */
     cgf_dec_load_pattern(dec, &pat);
-    cgf_dec_run(dec, reverting, iterations, &res_pat);
+    cgf_dec_run(dec, rules, iterations, &res_pat);
     CHECK(res_pat.uncorr == res.uncorr && res_pat.flips == res.flips && res_pat.residual == diff,
           "block %d pattern path", blk);
 
     reverts += res.reverts;
-    withheld += res.withheld;
+    if (rules == CGF_RVT_FAILED_ROW) withheld += res.withheld;
+    vetoes += res.vetoes;
     residual_seen += diff != 0;
-    printf("  block %d ber %.2e rev %d iter %d: errors %d flips %ld uncorr %d residual %ld reverts %ld withheld %ld\n",
-           blk, ber, reverting, iterations, pat.count, res.flips, res.uncorr, diff, res.reverts, res.withheld);
+    printf("  block %d ber %.2e rules %d iter %d: errors %d flips %ld uncorr %d residual %ld reverts %ld vetoes %ld "
+           "withheld %ld\n",
+           blk, ber, rules, iterations, pat.count, res.flips, res.uncorr, diff, res.reverts, res.vetoes, res.withheld);
   }
   CHECK(reverts > 0, "no revert was exercised");
-  CHECK(withheld > 0, "no final-pass withholding was exercised");
+  CHECK(vetoes > 0, "no load veto was exercised");
+  CHECK(withheld > 0, "no final-pass withholding of the earlier rules was exercised");
   CHECK(residual_seen > 0, "no block above the threshold failed");
 
   cgf_pattern_free(&pat);
@@ -447,6 +516,7 @@ static void test_stream(void) {
         static const uint8_t fas[6] = {0xf6, 0xf6, 0xf6, 0x28, 0x28, 0x28};
         memcpy(sent[words], fas, 6);
         sent[words][6] = (uint8_t)f;
+        sent[words][CGF_ANN_BYTE] = CGF_MODE_SFEC << 6 | CGF_ANN_NONE;
       }
       words++;
       while (cgf_tx_pop(tx, line)) {
@@ -515,6 +585,274 @@ static void test_rs(void) {
   }
 }
 
+/* FEC mode changes through transmit, a byte-error channel and receive */
+
+#define LINK_FRAME_BYTES (CGF_FRAME_WORDS * CGF_WORD_BYTES)
+
+typedef struct {
+  long frames;
+  uint8_t *err;
+  uint8_t (*sent)[CGF_WORD_BYTES];
+  int *announce;
+  int (*rs_expect)[2];
+} mode_link;
+
+static long frame_byte_of(long frame, int frow, int lane, int byte) {
+  return frame * LINK_FRAME_BYTES + (long)frow * CGF_FROW_BYTES + lane * CGF_LANE_BYTES + byte;
+}
+
+/* Errors of a seeded super-FEC block pattern, as byte XORs on the line */
+static void link_pattern(mode_link *link, long block, double ber) {
+  cgf_pattern pat;
+  int i;
+
+  cgf_pattern_init(&pat);
+  cgf_pattern_block(&pat, 21, block, ber);
+  for (i = 0; i < pat.count; i++) {
+    long long bit = block * (long long)CGF_BLK_FROWS * CGF_FROW_BITS + cgf_code_line_bit(cgf_pos_code(pat.row[i], pat.col[i]));
+    link->err[bit >> 3] ^= (uint8_t)(0x80u >> (bit & 7));
+  }
+  cgf_pattern_free(&pat);
+}
+
+/* Byte errors in every codeword of a block's frame rows from first_row on, 0 to 8 of them or 20 in codeword 3 of
+   heavy_row. Errors already placed (announcement bytes) count towards the total. */
+static void link_rs_errors(mode_link *link, long block, int first_row, int heavy_row) {
+  int brow;
+  int way;
+
+  for (brow = first_row; brow < CGF_BLK_FROWS; brow++)
+    for (way = 0; way < CGF_RS_WAYS; way++) {
+      int count = brow == heavy_row && way == 3 ? 20 : rnd_below(CGF_RS_T + 1);
+      long frame = block * CGF_BLK_FRAMES + brow / CGF_FRAME_ROWS;
+      uint8_t used[CGF_RS_N];
+      int placed = 0;
+      int i;
+
+      for (i = 0; i < CGF_RS_N; i++) {
+        used[i] = link->err[frame_byte_of(frame, brow % CGF_FRAME_ROWS, i, way)] != 0;
+        placed += used[i];
+      }
+      if (count < placed) count = placed;
+      for (i = placed; i < count; i++) {
+        int symbol = rnd_below(CGF_RS_N);
+        if (used[symbol]) {
+          i--;
+          continue;
+        }
+        used[symbol] = 1;
+        link->err[frame_byte_of(frame, brow % CGF_FRAME_ROWS, symbol, way)] ^= (uint8_t)(1 + rnd_below(255));
+      }
+    }
+}
+
+/* Codewords of a frame row with 1 to 8 byte errors are corrected and those with more are not */
+static void link_rs_expect(mode_link *link, long block, int first_row) {
+  int brow;
+  int way;
+  int i;
+
+  link->rs_expect[block][1] += first_row * CGF_RS_WAYS;
+  for (brow = first_row; brow < CGF_BLK_FROWS; brow++)
+    for (way = 0; way < CGF_RS_WAYS; way++) {
+      long frame = block * CGF_BLK_FRAMES + brow / CGF_FRAME_ROWS;
+      int count = 0;
+      for (i = 0; i < CGF_RS_N; i++) count += link->err[frame_byte_of(frame, brow % CGF_FRAME_ROWS, i, way)] != 0;
+      if (count > CGF_RS_T) link->rs_expect[block][1]++;
+      else if (count > 0) link->rs_expect[block][0]++;
+    }
+}
+
+/* Byte 13 errored in some frames of a block, set to value or to a random byte when value is negative. Channel
+   errors already in byte 13 count towards the number. */
+static void link_announce_errors(mode_link *link, long block, int frames, int value) {
+  int hit[CGF_BLK_FRAMES] = {0};
+  int i;
+
+  for (i = 0; i < CGF_BLK_FRAMES; i++) {
+    hit[i] = link->err[frame_byte_of(block * CGF_BLK_FRAMES + i, 0, 0, CGF_ANN_BYTE)] != 0;
+    frames -= hit[i];
+  }
+  for (i = 0; i < frames; i++) {
+    int f = rnd_below(CGF_BLK_FRAMES);
+    long at;
+    if (hit[f]) {
+      i--;
+      continue;
+    }
+    hit[f] = 1;
+    at = frame_byte_of(block * CGF_BLK_FRAMES + f, 0, 0, CGF_ANN_BYTE);
+    link->err[at] ^= (uint8_t)(value < 0 ? 1 + rnd_below(255) : (value ^ link->announce[block * CGF_BLK_FRAMES + f]));
+  }
+}
+
+static int expect_announce(long block) {
+  if (block >= 1 && block <= 32) return CGF_MODE_RS << 6 | (33 - (int)block);
+  if (block >= 35 && block <= 66) return CGF_MODE_SFEC << 6 | (67 - (int)block);
+  if (block >= 33 && block <= 34) return CGF_MODE_RS << 6 | CGF_ANN_NONE;
+  return CGF_MODE_SFEC << 6 | CGF_ANN_NONE;
+}
+
+/* Info byte k of info word w of a block, as a line byte */
+static long info_line_byte(long block, long w, int k) {
+  long frame = block * CGF_BLK_FRAMES + w / CGF_FRAME_INFO_WORDS;
+  int lane = 4 * (int)(w % CGF_FRAME_INFO_WORDS) + k / CGF_LANE_BYTES;
+  return frame_byte_of(frame, lane / CGF_INFO_LANES, lane % CGF_INFO_LANES, k % CGF_LANE_BYTES);
+}
+
+static void test_fec_modes(void) {
+  enum { BLOCKS = 70, FRAMES = BLOCKS * CGF_BLK_FRAMES + 4 };
+  const double ber = 2.5e-3;
+  mode_link link;
+  cgf_tx *tx = cgf_tx_new();
+  cgf_rx *rx = cgf_rx_new(1, 7);
+  uint8_t word[CGF_WORD_BYTES];
+  uint8_t line[CGF_WORD_BYTES];
+  long lines = 0;
+  long n = 0;
+  long wrong_words = 0;
+  long wrong_flags = 0;
+  long zero_fec = 0;
+  long f;
+  int s;
+  int b;
+
+  printf("FEC mode changes in both directions\n");
+  link.frames = FRAMES;
+  link.err = calloc((size_t)FRAMES * LINK_FRAME_BYTES, 1);
+  link.sent = malloc((size_t)FRAMES * CGF_FRAME_INFO_WORDS * CGF_WORD_BYTES);
+  link.announce = malloc(sizeof(int) * FRAMES);
+  link.rs_expect = calloc(BLOCKS + 1, sizeof(*link.rs_expect));
+  for (f = 0; f < FRAMES; f++) link.announce[f] = expect_announce(f / CGF_BLK_FRAMES);
+
+  /* 3 of 8 announcements errored, or 4 of 8 agreeing on a wrong switch in block 20, then super-FEC errors around
+     both switches, RS errors on the RS side and heavy codewords in blocks 34 and 65 */
+  link_pattern(&link, 31, ber);
+  link_pattern(&link, 32, ber);
+  link_pattern(&link, 67, ber);
+  link_pattern(&link, 68, ber);
+  for (b = 2; b <= 66; b++)
+    if (b <= 32 || b >= 35) link_announce_errors(&link, b, b == 20 ? 4 : 3, b == 20 ? (CGF_MODE_RS << 6 | 5) : -1);
+  link_rs_errors(&link, 33, CGF_PAR_LAG, -1);
+  link_rs_errors(&link, 34, 0, 20);
+  link_rs_errors(&link, 35, 0, -1);
+  link_rs_errors(&link, 65, 0, 25);
+  link_rs_errors(&link, 66, 0, -1);
+  for (b = 0; b < 40; b++) link.err[info_line_byte(33, rnd_below(1075), rnd_below(CGF_WORD_BYTES))] ^= 0x81;
+  for (b = 33; b < 67; b++) link_rs_expect(&link, b, b == 33 ? CGF_PAR_LAG : 0);
+
+  for (f = 0; f < FRAMES; f++) {
+    long block = f / CGF_BLK_FRAMES;
+    int fi = (int)(f % CGF_BLK_FRAMES);
+    if (f == 3) CHECK(cgf_tx_request(tx, CGF_MODE_RS, 32) == 0, "RS request refused");
+    if (f == 34 * CGF_BLK_FRAMES + 2) CHECK(cgf_tx_request(tx, CGF_MODE_SFEC, 32) == 0, "super-FEC request refused");
+    if (f == 36 * CGF_BLK_FRAMES + 1) CHECK(cgf_tx_request(tx, CGF_MODE_RS, 40) == 1, "request while pending taken");
+    if (fi == 0) cgf_rx_bypass(rx, block == 35 || block == 68);
+
+    for (s = 0; s < CGF_FRAME_INFO_WORDS; s++) {
+      for (b = 0; b < CGF_WORD_BYTES; b++) word[b] = (uint8_t)rnd();
+      cgf_tx_push(tx, word, s == 0);
+      if (s == 0) {
+        static const uint8_t fas[6] = {0xf6, 0xf6, 0xf6, 0x28, 0x28, 0x28};
+        memcpy(word, fas, 6);
+        word[CGF_MFAS_BYTE] = (uint8_t)f;
+        word[CGF_ANN_BYTE] = (uint8_t)cgf_tx_announce(tx);
+        CHECK(cgf_tx_announce(tx) == link.announce[f], "frame %ld announces %02x, expected %02x", f,
+              cgf_tx_announce(tx), link.announce[f]);
+      }
+      memcpy(link.sent[f * CGF_FRAME_INFO_WORDS + s], word, CGF_WORD_BYTES);
+      while (cgf_tx_pop(tx, line)) {
+        long at = lines * CGF_WORD_BYTES;
+        int w = (int)(lines % CGF_FRAME_WORDS);
+
+        /* FEC area of frame rows 0..17 of the first super-FEC block after RS is zero */
+        if (block == 67 && fi <= 4) {
+          static uint8_t frame[LINK_FRAME_BYTES];
+          memcpy(frame + w * CGF_WORD_BYTES, line, CGF_WORD_BYTES);
+          if (w == CGF_FRAME_WORDS - 1) {
+            int fr;
+            cgf_scramble_frame(frame);
+            for (fr = 0; fr < CGF_FRAME_ROWS && fi * CGF_FRAME_ROWS + fr < CGF_PAR_LAG; fr++)
+              for (b = CGF_INFO_LANES * CGF_LANE_BYTES; b < CGF_FROW_BYTES; b++)
+                zero_fec += frame[fr * CGF_FROW_BYTES + b] == 0;
+          }
+        }
+        for (b = 0; b < CGF_WORD_BYTES; b++) line[b] ^= link.err[at + b];
+        cgf_rx_push(rx, line);
+        lines++;
+      }
+    }
+  }
+  CHECK(zero_fec == (long)CGF_PAR_LAG * CGF_FEC_LANES * CGF_LANE_BYTES, "block 67: %ld of the FEC bytes in rows 0..17 zero",
+        zero_fec);
+  CHECK(cgf_tx_mode(tx) == CGF_MODE_SFEC && !cgf_tx_pending(tx), "transmitter mode %d at the end", cgf_tx_mode(tx));
+  CHECK(cgf_rx_blocks(rx) == BLOCKS, "decoded blocks %ld", cgf_rx_blocks(rx));
+
+  /* modes, votes and counts */
+  for (b = 0; b < BLOCKS; b++) {
+    cgf_rx_block st;
+    int mode = b >= 33 && b < 67 ? CGF_MODE_RS : CGF_MODE_SFEC;
+    int ann = expect_announce(b);
+    cgf_rx_block_status(rx, b, &st);
+    CHECK(st.mode == mode, "block %d received in mode %d", b, st.mode);
+    CHECK(st.bypass == (b == 35 || b == 68), "block %d bypass %d", b, st.bypass);
+    CHECK(st.rs_corrected == link.rs_expect[b][0] && st.rs_uncorr == link.rs_expect[b][1],
+          "block %d RS counts %d and %d, expected %d and %d", b, st.rs_corrected, st.rs_uncorr, link.rs_expect[b][0],
+          link.rs_expect[b][1]);
+    if ((ann & CGF_ANN_NONE) == CGF_ANN_NONE)
+      CHECK(st.vote_mode < 0, "block %d voted with no announcement", b);
+    else if (b == 20)
+      CHECK(st.vote_count == 4, "block 20 vote count %d", st.vote_count);
+    else
+      CHECK(st.vote_mode == ann >> 6 && st.vote_dist == (ann & CGF_ANN_NONE) && st.vote_count >= CGF_VOTE_MIN,
+            "block %d vote %d, %d by %d", b, st.vote_mode, st.vote_dist, st.vote_count);
+    if (b == 34 || b == 35 || b == 65)
+      printf("  block %d: RS corrected %d, uncorrectable %d\n", b, st.rs_corrected, st.rs_uncorr);
+  }
+
+  /* words: residual errors only where no correction applies, flags on rows not decoded or uncorrectable */
+  while (cgf_rx_pop(rx, word, &s, &b)) {
+    long block = n / CGF_BLK_INFO_WORDS;
+    long w = n % CGF_BLK_INFO_WORDS;
+    cgf_rx_block st;
+    cgf_dec_result res;
+    uint8_t want[CGF_WORD_BYTES];
+    int flag = 0;
+    int k;
+
+    cgf_rx_block_status(rx, block, &st);
+    cgf_rx_block_result(rx, block, &res);
+    memcpy(want, link.sent[n], sizeof(want));
+    if (st.mode == CGF_MODE_RS) {
+      for (k = 0; k < CGF_WORD_BYTES; k++) {
+        long at = info_line_byte(block, w, k);
+        int lane = 4 * (int)(w % CGF_FRAME_INFO_WORDS) + k / CGF_LANE_BYTES;
+        int brow = (int)(w / CGF_FRAME_INFO_WORDS) * CGF_FRAME_ROWS + lane / CGF_INFO_LANES;
+        int r5 = block == 33 && brow < CGF_PAR_LAG;
+        int heavy = (block == 34 && brow == 20) || (block == 65 && brow == 25);
+        if (st.bypass || r5 || (heavy && k % CGF_RS_WAYS == 3)) want[k] ^= link.err[at];
+        flag |= r5 || heavy;
+      }
+    } else if (st.bypass) {
+      for (k = 0; k < CGF_WORD_BYTES; k++) want[k] ^= link.err[info_line_byte(block, w, k)];
+      flag = res.uncorr;
+    }
+    wrong_words += memcmp(word, want, sizeof(want)) != 0;
+    wrong_flags += b != flag || s != (w % CGF_FRAME_INFO_WORDS == 0);
+    if (memcmp(word, want, sizeof(want)) != 0 && wrong_words < 5) printf("  info word %ld of block %ld differs\n", w, block);
+    n++;
+  }
+  CHECK(n == (long)BLOCKS * CGF_BLK_INFO_WORDS && !wrong_words && !wrong_flags, "%ld words, %ld wrong, %ld flags wrong",
+        n, wrong_words, wrong_flags);
+
+  free(link.err);
+  free(link.sent);
+  free(link.announce);
+  free(link.rs_expect);
+  cgf_rx_free(rx);
+  cgf_tx_free(tx);
+}
+
 int main(void) {
   uint8_t *array = malloc(CGF_ARRAY_BITS);
   uint8_t *info = malloc(CGF_INFO_BITS);
@@ -528,6 +866,7 @@ int main(void) {
   test_dead_pattern();
   test_stream();
   test_rs();
+  test_fec_modes();
   free(array);
   free(info);
   free(stream);

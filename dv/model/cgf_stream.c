@@ -100,6 +100,18 @@ struct cgf_tx {
   int rows_done;
   int stream_ready;
   word_queue out;
+
+  /* FEC mode of this block and the last, and the change request */
+  int mode;
+  int block_mode;
+  int prev_mode;
+  int request;
+  int request_mode;
+  int request_lead;
+  int pending;
+  int pending_mode;
+  int pending_dist;
+  uint8_t announce;
 };
 
 cgf_tx *cgf_tx_new(void) {
@@ -118,6 +130,38 @@ void cgf_tx_free(cgf_tx *tx) {
 int cgf_tx_slot(const cgf_tx *tx) { return tx->slot; }
 
 long cgf_tx_frames(const cgf_tx *tx) { return tx->frames; }
+
+/* Returns nonzero when the request is ignored: a change already pending or a lead out of range */
+int cgf_tx_request(cgf_tx *tx, int mode, int lead) {
+  if (tx->request || tx->pending) return 1;
+  if (mode < CGF_MODE_SFEC || mode > CGF_MODE_RS || lead < CGF_LEAD_MIN || lead > CGF_LEAD_MAX) return -1;
+  tx->request = 1;
+  tx->request_mode = mode;
+  tx->request_lead = lead;
+  return 0;
+}
+
+int cgf_tx_mode(const cgf_tx *tx) { return tx->mode; }
+
+int cgf_tx_pending(const cgf_tx *tx) { return tx->request || tx->pending; }
+
+int cgf_tx_announce(const cgf_tx *tx) { return tx->announce; }
+
+/* Count down, switch, then take a waiting request */
+static void tx_block_start(cgf_tx *tx) {
+  tx->prev_mode = tx->block_mode;
+  if (tx->pending && --tx->pending_dist == 0) {
+    tx->mode = tx->pending_mode;
+    tx->pending = 0;
+  }
+  if (tx->request) {
+    tx->request = 0;
+    tx->pending = 1;
+    tx->pending_mode = tx->request_mode;
+    tx->pending_dist = tx->request_lead;
+  }
+  tx->block_mode = tx->mode;
+}
 
 static void tx_row_parity(cgf_tx *tx, int row) {
   uint8_t *line = tx->array + (long)row * CGF_COLS;
@@ -186,7 +230,15 @@ static void tx_frame(cgf_tx *tx) {
                  CGF_STREAM_FROW_BITS;
     uint8_t *fec = frame_lane(frame, fr, CGF_INFO_LANES);
 
-    if (brow >= CGF_PAR_LAG && first + CGF_STREAM_FROW_BITS > tx->stream_ready && first < CGF_ROW_PAR_BITS) {
+    /* parity source of the frame row */
+    if (tx->block_mode == CGF_MODE_RS && (brow >= CGF_PAR_LAG || tx->prev_mode == CGF_MODE_RS)) {
+      cgf_rs_encode_frow(frame_lane(frame, fr, 0));
+      continue;
+    }
+    if (tx->block_mode == CGF_MODE_SFEC && brow < CGF_PAR_LAG && tx->prev_mode == CGF_MODE_RS) continue;
+
+    if (tx->block_mode == CGF_MODE_SFEC && brow >= CGF_PAR_LAG && first + CGF_STREAM_FROW_BITS > tx->stream_ready &&
+        first < CGF_ROW_PAR_BITS) {
       fprintf(stderr, "cgf_tx: parity stream bit %ld used before it is known\n", first);
       abort();
     }
@@ -208,8 +260,12 @@ int cgf_tx_push(cgf_tx *tx, const uint8_t *info_word, int sof) {
 
   memcpy(tx->info[tx->slot], info_word, CGF_WORD_BYTES);
   if (tx->slot == 0) {
+    if (tx->frames % CGF_BLK_FRAMES == 0) tx_block_start(tx);
+    if (tx->pending) tx->announce = (uint8_t)(tx->pending_mode << 6 | tx->pending_dist);
+    else tx->announce = (uint8_t)(tx->mode << 6 | CGF_ANN_NONE);
     memcpy(tx->info[0], fas_bytes, CGF_FAS_BYTES);
     tx->info[0][CGF_MFAS_BYTE] = (uint8_t)(tx->frames & 0xff);
+    tx->info[0][CGF_ANN_BYTE] = tx->announce;
   }
   if (++tx->slot == CGF_FRAME_INFO_WORDS) {
     tx->slot = 0;
@@ -242,6 +298,18 @@ struct cgf_rx {
   long results_cap;
   word_queue out;
   word_queue out_flags;
+
+  /* mode, bypass and vote, and per block what RS found */
+  int mode;
+  int bypass;
+  int sched_valid;
+  int sched_mode;
+  long sched_block;
+  uint8_t announce[CGF_BLK_FRAMES];
+  cgf_rx_block *status;
+  uint8_t (*row_bad)[CGF_BLK_FROWS];
+  long started;
+  long status_cap;
 };
 
 cgf_rx *cgf_rx_new(int reverting, int iterations) {
@@ -268,6 +336,8 @@ void cgf_rx_free(cgf_rx *rx) {
   free(rx->results);
   free(rx->out.data);
   free(rx->out_flags.data);
+  free(rx->status);
+  free(rx->row_bad);
   free(rx);
 }
 
@@ -280,6 +350,35 @@ static rx_slot *rx_slot_of(cgf_rx *rx, long block) {
   return sl;
 }
 
+static void rx_push_result(cgf_rx *rx, const cgf_dec_result *res) {
+  if (rx->blocks == rx->results_cap) {
+    rx->results_cap = rx->results_cap ? 2 * rx->results_cap : 64;
+    rx->results = (cgf_dec_result *)realloc(rx->results, rx->results_cap * sizeof(*rx->results));
+    if (!rx->results) abort();
+  }
+  rx->results[rx->blocks++] = *res;
+}
+
+/* RS corrections are already in the words, so only the flags are left to do */
+static void rx_queue_rs(cgf_rx *rx, long block) {
+  rx_slot *sl = rx_slot_of(rx, block);
+  const uint8_t *bad = rx->row_bad[block];
+  cgf_dec_result res;
+  int i;
+
+  memset(&res, 0, sizeof(res));
+  rx_push_result(rx, &res);
+  for (i = 0; i < CGF_BLK_INFO_WORDS; i++) {
+    uint8_t flags[CGF_WORD_BYTES];
+
+    memset(flags, 0, sizeof(flags));
+    flags[0] = (uint8_t)(i % CGF_FRAME_INFO_WORDS == 0);
+    flags[1] = (uint8_t)(bad[4 * i / CGF_INFO_LANES] || bad[(4 * i + 3) / CGF_INFO_LANES]);
+    queue_push(&rx->out, sl->info[i]);
+    queue_push(&rx->out_flags, flags);
+  }
+}
+
 static void rx_decode(cgf_rx *rx, long block) {
   rx_slot *sl = rx_slot_of(rx, block);
   int keep = (int)(block % RX_KEEP);
@@ -288,6 +387,11 @@ static void rx_decode(cgf_rx *rx, long block) {
   cgf_dec_result res;
   long q;
   int i;
+
+  if (rx->status[block].mode == CGF_MODE_RS) {
+    rx_queue_rs(rx, block);
+    return;
+  }
 
   memset(rx->array, 0, sizeof(rx->array));
   for (q = 0; q < CGF_INFO_BITS; q++) {
@@ -300,13 +404,7 @@ static void rx_decode(cgf_rx *rx, long block) {
   cgf_dec_load_array(dec, rx->array);
   cgf_dec_run(dec, rx->reverting, rx->iterations, &res);
   rx->dec_block[keep] = block;
-
-  if (rx->blocks == rx->results_cap) {
-    rx->results_cap = rx->results_cap ? 2 * rx->results_cap : 64;
-    rx->results = (cgf_dec_result *)realloc(rx->results, rx->results_cap * sizeof(*rx->results));
-    if (!rx->results) abort();
-  }
-  rx->results[rx->blocks++] = res;
+  rx_push_result(rx, &res);
 
   /* corrected information words with their flags */
   bitmap = cgf_dec_bitmap(dec);
@@ -316,7 +414,7 @@ static void rx_decode(cgf_rx *rx, long block) {
     int b;
 
     memcpy(word, sl->info[i], CGF_WORD_BYTES);
-    for (b = 0; b < 512; b++) {
+    for (b = 0; b < 512 && !rx->status[block].bypass; b++) {
       int r;
       int c;
       cgf_info_pos((long)i * 512 + b, &r, &c);
@@ -330,6 +428,80 @@ static void rx_decode(cgf_rx *rx, long block) {
   }
 }
 
+/* A frame row of an RS block is decoded from its own parity, unless its FEC area still holds super-FEC parity */
+static void rx_rs_frow(cgf_rx *rx, long block, int brow, uint8_t *frow) {
+  cgf_rx_block *st = &rx->status[block];
+  int corrected[CGF_RS_WAYS];
+  int uncorr[CGF_RS_WAYS];
+  uint8_t fixed[CGF_FROW_BYTES];
+  int way;
+
+  if (brow < CGF_PAR_LAG && (block == 0 || rx->status[block - 1].mode != CGF_MODE_RS)) {
+    rx->row_bad[block][brow] = 1;
+    st->rs_uncorr += CGF_RS_WAYS;
+    return;
+  }
+  memcpy(fixed, frow, sizeof(fixed));
+  cgf_rs_decode_frow(fixed, corrected, uncorr);
+  for (way = 0; way < CGF_RS_WAYS; way++) {
+    st->rs_uncorr += uncorr[way];
+    st->rs_corrected += !uncorr[way] && corrected[way] > 0;
+    rx->row_bad[block][brow] |= (uint8_t)uncorr[way];
+  }
+  if (!st->bypass) memcpy(frow, fixed, CGF_INFO_LANES * CGF_LANE_BYTES);
+}
+
+/* At least CGF_VOTE_MIN frames of the block must carry the same valid announcement */
+static void rx_vote(cgf_rx *rx, long block) {
+  cgf_rx_block *st = &rx->status[block];
+  int i;
+  int j;
+
+  st->vote_mode = -1;
+  st->vote_dist = CGF_ANN_NONE;
+  st->vote_count = 0;
+  for (i = 0; i < CGF_BLK_FRAMES; i++) {
+    int mode = rx->announce[i] >> 6;
+    int dist = rx->announce[i] & CGF_ANN_NONE;
+    int count = 0;
+    if (mode > CGF_MODE_RS || dist == 0 || dist == CGF_ANN_NONE) continue;
+    for (j = 0; j < CGF_BLK_FRAMES; j++) count += rx->announce[j] == rx->announce[i];
+    if (count > st->vote_count) {
+      st->vote_count = count;
+      st->vote_mode = mode;
+      st->vote_dist = dist;
+    }
+  }
+  if (st->vote_count < CGF_VOTE_MIN) return;
+  rx->sched_valid = 1;
+  rx->sched_mode = st->vote_mode;
+  rx->sched_block = block + st->vote_dist;
+}
+
+/* Mode and bypass are taken when a block's first line word arrives */
+static void rx_block_start(cgf_rx *rx, long block) {
+  cgf_rx_block *st;
+
+  if (block == rx->status_cap) {
+    rx->status_cap = rx->status_cap ? 2 * rx->status_cap : 64;
+    rx->status = (cgf_rx_block *)realloc(rx->status, rx->status_cap * sizeof(*rx->status));
+    rx->row_bad = (uint8_t(*)[CGF_BLK_FROWS])realloc(rx->row_bad, rx->status_cap * sizeof(*rx->row_bad));
+    if (!rx->status || !rx->row_bad) abort();
+  }
+  if (rx->sched_valid && rx->sched_block == block) {
+    rx->mode = rx->sched_mode;
+    rx->sched_valid = 0;
+  }
+  st = &rx->status[block];
+  memset(st, 0, sizeof(*st));
+  memset(rx->row_bad[block], 0, sizeof(rx->row_bad[block]));
+  st->mode = rx->mode;
+  st->bypass = rx->bypass;
+  st->vote_mode = -1;
+  st->vote_dist = CGF_ANN_NONE;
+  rx->started = block + 1;
+}
+
 static void rx_frame(cgf_rx *rx, long frame_index) {
   long block = frame_index / CGF_BLK_FRAMES;
   int fi = (int)(frame_index % CGF_BLK_FRAMES);
@@ -339,6 +511,10 @@ static void rx_frame(cgf_rx *rx, long frame_index) {
   int fr;
 
   cgf_scramble_frame(rx->frame);
+  rx->announce[fi] = rx->frame[CGF_ANN_BYTE];
+  if (rx->status[block].mode == CGF_MODE_RS)
+    for (fr = 0; fr < CGF_FRAME_ROWS; fr++)
+      rx_rs_frow(rx, block, fi * CGF_FRAME_ROWS + fr, frame_lane(rx->frame, fr, 0));
   for (s = 0; s < CGF_FRAME_INFO_WORDS; s++)
     for (b = 0; b < 4; b++)
       memcpy(sl->info[fi * CGF_FRAME_INFO_WORDS + s] + b * CGF_LANE_BYTES, info_lane(rx->frame, 4 * s + b),
@@ -358,12 +534,17 @@ static void rx_frame(cgf_rx *rx, long frame_index) {
     for (b = 0; b < CGF_STREAM_FROW_BITS; b++) own->stream[first + b] = (uint8_t)get_bit(fec, b);
   }
 
+  if (fi == CGF_BLK_FRAMES - 1) rx_vote(rx, block);
+
   /* the last code bit of a block is in its frame row 47 */
   if (fi == 3 && block >= 1) rx_decode(rx, block - 1);
 }
 
 void cgf_rx_push(cgf_rx *rx, const uint8_t *line_word) {
   long in_frame = rx->words % CGF_FRAME_WORDS;
+
+  if (rx->words % ((long)CGF_BLK_FRAMES * CGF_FRAME_WORDS) == 0)
+    rx_block_start(rx, rx->words / ((long)CGF_BLK_FRAMES * CGF_FRAME_WORDS));
 
   memcpy(rx->frame + in_frame * CGF_WORD_BYTES, line_word, CGF_WORD_BYTES);
   rx->words++;
@@ -385,6 +566,18 @@ long cgf_rx_blocks(const cgf_rx *rx) { return rx->blocks; }
 int cgf_rx_block_result(const cgf_rx *rx, long block, cgf_dec_result *res) {
   if (block < 0 || block >= rx->blocks) return -1;
   *res = rx->results[block];
+  return 0;
+}
+
+void cgf_rx_bypass(cgf_rx *rx, int on) { rx->bypass = on != 0; }
+
+int cgf_rx_mode(const cgf_rx *rx) { return rx->mode; }
+
+long cgf_rx_started(const cgf_rx *rx) { return rx->started; }
+
+int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status) {
+  if (block < 0 || block >= rx->started) return -1;
+  *status = rx->status[block];
   return 0;
 }
 
