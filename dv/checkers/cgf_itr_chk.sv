@@ -15,6 +15,9 @@ module cgf_itr_chk (
     input logic [3:0] hp,
     input logic fold,
     input logic pend,
+    input logic pre_valid,
+    input logic [2:0] pre_pass,
+    input logic [5:0] pre_group,
     input logic bch_in_valid,
     input logic bch_out_valid,
     input logic [47:0] undo_valid,
@@ -105,9 +108,29 @@ module cgf_itr_chk (
                      !(undo_row[10*u+:10] == 0 && grp * CGF_NSOLV + u / 3 < CGF_VZ));
   end
 
-  // Undos only with a column-pass issue
+  // Undos only with a column-pass issue. An announced group that a cut dropped may still see the
+  // undos that were prepared for it.
+  logic [2:0] kill_recent;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_recent <= '0;
+    else kill_recent <= {kill_recent[1:0], kill};
+  end
   a_undo_issue :
-  assert property (|undo_valid |-> iss && hp[0]);
+  assert property (|undo_valid |-> (iss && hp[0]) || kill_recent != 0);
+
+  // Every column-pass group is announced exactly three cycles ahead, and nothing else is
+  a_pre_ahead :
+  assert property ((iss && hp[0]) |-> $past(
+      pre_valid, 3
+  ) && $past(
+      pre_group, 3
+  ) == grp && $past(
+      pre_pass, 3
+  ) == 3'(hp[3:1] + 1));
+  a_pre_issued :
+  assert property ((pre_valid && !kill ##1 !kill ##1 !kill) |=> iss && hp[0] && grp == $past(
+      pre_group, 3
+  ));
 
 endmodule
 
@@ -127,6 +150,9 @@ bind cgf_itr cgf_itr_chk u_itr_chk (
     .hp(itr_hp_q),
     .fold(itr_fold_s16),
     .pend(itr_pend_q),
+    .pre_valid(itr_pre_valid),
+    .pre_pass(itr_pre_pass),
+    .pre_group(itr_pre_group),
     .bch_in_valid(bch_in_valid),
     .bch_out_valid(bch_out_valid),
     .undo_valid(rvt_undo_valid),

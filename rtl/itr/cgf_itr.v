@@ -27,6 +27,9 @@ module cgf_itr (
     rvt_undo_valid,
     rvt_undo_row,
     rvt_veto,
+    itr_pre_valid,
+    itr_pre_pass,
+    itr_pre_group,
     itr_res_valid,
     itr_res_col,
     itr_res_pass,
@@ -72,6 +75,8 @@ module cgf_itr (
   localparam integer StMap = StEv + 1;
   localparam integer StAcc = StMap + 1;
   localparam integer Depth = StAcc;
+  localparam integer PreLead = 3;
+  localparam integer PreAheadInt = PreLead + 1;
 
   // Component lengths and the top degrees that turn a degree into a position
   localparam integer LenRowFirstInt = CGF_ROW_DEG_MAX - CGF_VZ;
@@ -98,6 +103,8 @@ module cgf_itr (
   localparam [CntW-1:0] CntTailLast = TailLastInt[CntW-1:0];
   localparam [CntW-1:0] CntIssue = CGF_HP_ISSUE[CntW-1:0];
   localparam [CntW-1:0] CntHpLast = HpLastInt[CntW-1:0];
+  localparam [CntW-1:0] CntHpCycles = CGF_HP_CYCLES[CntW-1:0];
+  localparam [CntW-1:0] PreAhead = PreAheadInt[CntW-1:0];
   localparam [HpW-1:0] HpFinal = HpFinalInt[HpW-1:0];
   localparam [CGF_GW-1:0] GrpHidden = CGF_RP1_HIDDEN[CGF_GW-1:0];
   localparam [CGF_GW-1:0] GrpLast = LastGroupInt[CGF_GW-1:0];
@@ -139,6 +146,10 @@ module cgf_itr (
   input wire [CGF_NSOLV*Undos-1:0] rvt_undo_valid;
   input wire [CGF_NSOLV*Undos*CGF_RW-1:0] rvt_undo_row;
   input wire [CGF_NSOLV-1:0] rvt_veto;
+
+  output reg itr_pre_valid;
+  output reg [2:0] itr_pre_pass;
+  output reg [CGF_GW-1:0] itr_pre_group;
 
   output reg itr_res_valid;
   output reg itr_res_col;
@@ -264,6 +275,41 @@ module cgf_itr (
         itr_iss_s0  <= 1'b1;
         itr_grp_s0  <= GrpHidden;
       end
+    end
+  end
+
+  // Column-pass groups are announced PreLead cycles before their issue, so that cgf_rvt can read
+  // its record store and marks in time. The look-ahead runs one cycle further to register it.
+  reg [CntW-1:0] itr_ahead_cnt;
+  reg [HpW-1:0] itr_ahead_hp;
+  reg itr_ahead_ok;
+
+  always @* begin
+    itr_ahead_cnt = itr_cnt_q + PreAhead;
+    itr_ahead_hp  = itr_hp_q;
+    itr_ahead_ok  = 1'b0;
+    if (itr_state_q == StatePass) begin
+      if (itr_ahead_cnt >= CntHpCycles) begin
+        itr_ahead_cnt = itr_ahead_cnt - CntHpCycles;
+        itr_ahead_hp  = itr_hp_q + 1'b1;
+      end
+      itr_ahead_ok = (itr_ahead_cnt < CntIssue) && (itr_ahead_hp <= HpFinal) && itr_ahead_hp[0];
+    end else if (itr_state_q == StateTail && itr_ahead_cnt > CntTailLast) begin
+      itr_ahead_cnt = itr_ahead_cnt - CntTailLast - 1'b1;
+      itr_ahead_hp  = 4'd1;
+      itr_ahead_ok  = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itr_pre_valid <= 1'b0;
+      itr_pre_pass  <= 3'd0;
+      itr_pre_group <= {CGF_GW{1'b0}};
+    end else begin
+      itr_pre_valid <= itr_ahead_ok && !itr_kill;
+      itr_pre_pass  <= itr_ahead_hp[HpW-1:1] + 1'b1;
+      itr_pre_group <= itr_ahead_cnt[CGF_GW-1:0];
     end
   end
 

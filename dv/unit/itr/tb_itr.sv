@@ -33,6 +33,9 @@ module tb_itr;
   logic [47:0] rvt_undo_valid = 0;
   logic [479:0] rvt_undo_row = 0;
   logic [15:0] rvt_veto = 0;
+  logic itr_pre_valid;
+  logic [2:0] itr_pre_pass;
+  logic [5:0] itr_pre_group;
   logic itr_res_valid, itr_res_col;
   logic [  2:0] itr_res_pass;
   logic [  5:0] itr_res_group;
@@ -72,6 +75,9 @@ module tb_itr;
       .rvt_undo_valid(rvt_undo_valid),
       .rvt_undo_row(rvt_undo_row),
       .rvt_veto(rvt_veto),
+      .itr_pre_valid(itr_pre_valid),
+      .itr_pre_pass(itr_pre_pass),
+      .itr_pre_group(itr_pre_group),
       .itr_res_valid(itr_res_valid),
       .itr_res_col(itr_res_col),
       .itr_res_pass(itr_res_pass),
