@@ -2,7 +2,7 @@
 STA ?= sta
 
 SYNTH_OUT := $(BUILD)/synth
-SYNTH_UNITS := enc txf bch rxa syn itr buf
+SYNTH_UNITS := enc txf bch rxa syn itr buf rs
 SYNTH_THREADS ?= 2
 SYNTH_MEM_KB ?= 8000000
 SYNTH_TERM_MEM_KB ?= 14000000
