@@ -12,6 +12,9 @@ module cgf_txf_chk #(
     input logic s_axis_tuser0,
     input logic txf_info_valid,
     input logic txf_par_rd,
+    input logic txf_rs_rd,
+    input logic sts_fec_pending,
+    input logic cfg_fec_commit,
     input logic sts_tx_underrun,
     input logic [15:0] sts_tx_discard
 );
@@ -43,6 +46,18 @@ module cgf_txf_chk #(
 
   a_read_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) txf_par_rd |-> req_hist_q[0]);
+
+  // The RS encoder is read at every parity word, so a ring read always comes with an RS read
+  a_rs_read_follows_request :
+  assert property (@(posedge clk) disable iff (!rst_n) txf_rs_rd |-> req_hist_q[0]);
+
+  a_ring_read_with_rs_read :
+  assert property (@(posedge clk) disable iff (!rst_n) txf_par_rd |-> txf_rs_rd);
+
+  // A pending change only ends at a block start, which needs a request
+  a_pending_ends_at_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_fec_pending && !cfg_fec_commit ##1 !sts_fec_pending
+                   |-> req_hist_q[0]);
 
   a_underrun_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) sts_tx_underrun |=> sts_tx_underrun);
@@ -76,6 +91,9 @@ bind cgf_txf cgf_txf_chk u_txf_chk (
     .s_axis_tuser0  (s_axis_tuser[0]),
     .txf_info_valid (txf_info_valid),
     .txf_par_rd     (txf_par_rd),
+    .txf_rs_rd      (txf_rs_rd),
+    .sts_fec_pending(sts_fec_pending),
+    .cfg_fec_commit (cfg_fec_commit),
     .sts_tx_underrun(sts_tx_underrun),
     .sts_tx_discard (sts_tx_discard)
 );

@@ -19,6 +19,12 @@ localparam integer CGF_FAS_BITS = 48;
 localparam integer CGF_FAS_TOL = 2;  // wrong bits of a FAS still good in sync
 localparam integer CGF_MFAS_BYTE = 6;
 
+// FEC mode announcement, frame byte 13: {next mode, distance in blocks}, 63 for none pending
+localparam integer CGF_ANN_BYTE = 13;
+localparam integer CGF_ANN_DIST_W = 6;
+localparam integer CGF_LEAD_MIN = 32;
+localparam integer CGF_VOTE_MIN = 5;
+
 // Scrambler x^16+x^12+x^3+x+1, seeded at the MFAS byte
 localparam [15:0] CGF_SCR_SEED = 16'hFFFF;
 

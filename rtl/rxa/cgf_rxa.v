@@ -22,6 +22,12 @@ module cgf_rxa (
     rxa_par_slot,
     rxa_par_sync,
     rxa_par_last,
+    mode_rst_n,
+    cfg_fec_bypass,
+    rxa_info_rs,
+    rxa_info_prev_rs,
+    rxa_info_bypass,
+    sts_fec_mode_rx,
     sts_oof,
     sts_lof,
     sts_oom
@@ -53,6 +59,12 @@ module cgf_rxa (
   output wire [SLOT_W-1:0] rxa_par_slot;
   output wire rxa_par_sync;
   output wire rxa_par_last;
+  input wire mode_rst_n;
+  input wire cfg_fec_bypass;
+  output wire rxa_info_rs;
+  output wire rxa_info_prev_rs;
+  output wire rxa_info_bypass;
+  output wire sts_fec_mode_rx;
   output wire sts_oof;
   output wire sts_lof;
   output wire sts_oom;
@@ -107,6 +119,22 @@ module cgf_rxa (
       .sts_lof         (sts_lof),
       .sts_oom         (sts_oom),
       .rxa_skid_overrun(rxa_skid_overrun)
+  );
+
+  cgf_rxa_mode u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mode_rst_n      (mode_rst_n),
+      .rxa_info_valid  (rxa_info_valid),
+      .rxa_info_index  (rxa_info_index),
+      .rxa_info_sof    (rxa_info_sof),
+      .rxa_info_sync   (rxa_info_sync),
+      .rxa_info_ann    (rxa_info_data[CGF_WORD-1-8*CGF_ANN_BYTE-:8]),
+      .cfg_fec_bypass  (cfg_fec_bypass),
+      .mode_tag_rs     (rxa_info_rs),
+      .mode_tag_prev_rs(rxa_info_prev_rs),
+      .mode_tag_bypass (rxa_info_bypass),
+      .sts_fec_mode_rx (sts_fec_mode_rx)
   );
 
 endmodule

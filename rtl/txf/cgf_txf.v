@@ -19,6 +19,12 @@ module cgf_txf (
     cfg_inj_mask_mfas,
     cfg_inj_mask_word,
     cfg_inj_mask,
+    mode_rst_n,
+    cfg_fec_mode,
+    cfg_fec_lead,
+    cfg_fec_commit,
+    sts_fec_mode_tx,
+    sts_fec_pending,
     sts_inj_count,
     sts_tx_underrun,
     sts_tx_discard,
@@ -30,7 +36,10 @@ module cgf_txf (
     txf_par_rd,
     txf_par_slot,
     txf_par_index,
-    enc_par_data
+    enc_par_data,
+    txf_rs_rd,
+    txf_rs_fec,
+    rs_enc_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,6 +56,7 @@ module cgf_txf (
   localparam integer TXF_FROW_W = $clog2(CGF_BLK_FROWS);
   localparam integer TXF_SCR_BITS = 16;
   localparam integer TXF_LANE_BITS = $clog2(CGF_LANE);
+  localparam integer TXF_LEAD_W = 6;
 
   // Lane plan fields
   localparam integer TXF_P_INFO = 0;
@@ -76,6 +86,12 @@ module cgf_txf (
   input wire [CGF_FWW-1:0] cfg_inj_mask_mfas;
   input wire [CGF_FWW-1:0] cfg_inj_mask_word;
   input wire [CGF_WORD-1:0] cfg_inj_mask;
+  input wire mode_rst_n;
+  input wire cfg_fec_mode;
+  input wire [TXF_LEAD_W-1:0] cfg_fec_lead;
+  input wire cfg_fec_commit;
+  output wire sts_fec_mode_tx;
+  output wire sts_fec_pending;
   output wire [31:0] sts_inj_count;
   output reg sts_tx_underrun;
   output reg [TXF_DISC_W-1:0] sts_tx_discard;
@@ -88,6 +104,9 @@ module cgf_txf (
   output wire txf_par_slot;
   output wire [CGF_PWW-1:0] txf_par_index;
   input wire [CGF_WORD-1:0] enc_par_data;
+  output wire txf_rs_rd;
+  output wire [2:0] txf_rs_fec;
+  input wire [CGF_WORD-1:0] rs_enc_data;
 
   // Lane plan of frame word w, worked out lane by lane at elaboration
   function automatic [TXF_PLAN_W-1:0] txf_lane_plan;
@@ -241,6 +260,29 @@ module cgf_txf (
     end
   end
 
+  // FEC mode and its announcement
+  wire txf_blk_start;
+  wire [7:0] txf_ann;
+  wire txf_mode_rs;
+  wire txf_prev_sf;
+
+  assign txf_blk_start = txf_req && txf_word_q == {CGF_FWW{1'b0}} && txf_mfas_q[2:0] == 3'd0;
+
+  cgf_txf_mode u_mode (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mode_rst_n     (mode_rst_n),
+      .mode_blk_start (txf_blk_start),
+      .cfg_fec_mode   (cfg_fec_mode),
+      .cfg_fec_lead   (cfg_fec_lead),
+      .cfg_fec_commit (cfg_fec_commit),
+      .mode_ann       (txf_ann),
+      .mode_rs_q      (txf_mode_rs),
+      .mode_prev_sf_q (txf_prev_sf),
+      .sts_fec_mode_tx(sts_fec_mode_tx),
+      .sts_fec_pending(sts_fec_pending)
+  );
+
   // Client realignment and status
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,7 +319,13 @@ module cgf_txf (
     txf_plan_s1 <= txf_plan;
     txf_word_s1 <= txf_word_q;
     txf_mfas_s1 <= txf_mfas_q;
-    txf_info_data  <= txf_slot0 ? {CGF_FAS, txf_mfas_q, txf_client[CGF_WORD-CGF_FAS_BITS-CGF_FWW-1:0]} : txf_client;
+    txf_info_data <= txf_slot0 ? {
+      CGF_FAS,
+      txf_mfas_q,
+      txf_client[CGF_WORD-1-8*(CGF_MFAS_BYTE+1):CGF_WORD-8*CGF_ANN_BYTE],
+      txf_ann,
+      txf_client[CGF_WORD-1-8*(CGF_ANN_BYTE+1):0]
+    } : txf_client;
     txf_info_index <= txf_mfas_q[2:0] * CGF_FRAME_INFO_WORDS[CGF_IWW-1:0] + {{(CGF_IWW - TXF_SLOT_W) {1'b0}}, txf_slot};
     txf_info_start <= txf_slot0 && txf_mfas_q[2:0] == 3'd0;
     txf_info_slot <= txf_mfas_q[3];
@@ -305,6 +353,17 @@ module cgf_txf (
     else if (txf_par_here && txf_par_own) txf_par_live_q <= 1'b1;
   end
 
+  // The ring is read the same way in both modes, which keeps its write and read order. Its word is
+  // replaced by RS parity in RS rows, and by zeros in rows 0 to 17 after a reset or an RS block.
+  // The RS encoder is read for every parity word, rows 0 to 17 after reset included.
+  wire txf_par_rs_s1;
+  wire txf_par_blank_s1;
+
+  assign txf_par_rs_s1 = txf_mode_rs && (txf_par_own || !txf_prev_sf);
+  assign txf_par_blank_s1 = !txf_par_rs_s1 && (!txf_par_rd || (!txf_par_own && !txf_prev_sf));
+  assign txf_rs_rd = txf_par_here;
+  assign txf_rs_fec = {txf_frow_s1[0], txf_plan_s1[TXF_P_PWORD+:2]};
+
   // Stage 2: lane assembly from the held and the new words
   reg txf_valid_s2;
   reg [TXF_PLAN_W-1:0] txf_plan_s2;
@@ -312,6 +371,7 @@ module cgf_txf (
   reg [CGF_FWW-1:0] txf_mfas_s2;
   reg [CGF_WORD-1:0] txf_info_s2;
   reg txf_par_zero_s2;
+  reg txf_par_rs_s2;
   reg [CGF_WORD-1:0] txf_info_held_q;
   reg [CGF_WORD-1:0] txf_par_held_q;
   wire [CGF_WORD-1:0] txf_par_new;
@@ -330,10 +390,11 @@ module cgf_txf (
     txf_word_s2     <= txf_word_s1;
     txf_mfas_s2     <= txf_mfas_s1;
     txf_info_s2     <= txf_info_data;
-    txf_par_zero_s2 <= ~txf_par_rd;
+    txf_par_zero_s2 <= txf_par_blank_s1;
+    txf_par_rs_s2   <= txf_par_rs_s1;
   end
 
-  assign txf_par_new = txf_par_zero_s2 ? {CGF_WORD{1'b0}} : enc_par_data;
+  assign txf_par_new = txf_par_zero_s2 ? {CGF_WORD{1'b0}} : txf_par_rs_s2 ? rs_enc_data : enc_par_data;
 
   always @(*) begin
     for (lane = 0; lane < CGF_WLANES; lane = lane + 1) begin

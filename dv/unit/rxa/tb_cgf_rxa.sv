@@ -113,6 +113,12 @@ module tb_cgf_rxa;
         .rxa_par_slot  (par_slot[d]),
         .rxa_par_sync  (par_sync[d]),
         .rxa_par_last  (par_last[d]),
+        .mode_rst_n    (rst_n),
+        .cfg_fec_bypass(1'b0),
+        .rxa_info_rs   (),
+        .rxa_info_prev_rs(),
+        .rxa_info_bypass(),
+        .sts_fec_mode_rx(),
         .sts_oof       (oof[d]),
         .sts_lof       (lof[d]),
         .sts_oom       (oom[d])
@@ -305,7 +311,8 @@ module tb_cgf_rxa;
   endfunction
 
   // Frames from the C model's transmitter. Its parity is not known here, so only info
-  // words are compared, with FAS and MFAS in the first seven bytes of info word 0.
+  // words are compared, with FAS and MFAS in the first seven bytes of info word 0 and the
+  // announcement in byte 13.
   function automatic void put_tx_model(int frames);
     chandle tx = rxa_tx_new();
     bit [511:0] line;
@@ -319,7 +326,11 @@ module tb_cgf_rxa;
       for (int iw = 0; iw < CGF_FRAME_INFO_WORDS; iw++) begin
         logic [511:0] data = rand_word();
         void'(rxa_tx_push(tx, data, iw == 0 ? 1 : 0));
-        if (iw == 0) data[511:456] = {CGF_FAS, 8'(fr.mfas)};
+        // The transmitter also writes the mode announcement, super-FEC with none pending
+        if (iw == 0) begin
+          data[511:456] = {CGF_FAS, 8'(fr.mfas)};
+          data[407:400] = 8'h3F;
+        end
         for (int q = 0; q < 4; q++) begin
           int il = 4 * iw + q;
           int lane = (il / CGF_INFO_LANES) * CGF_ROW_LANES + il % CGF_INFO_LANES;

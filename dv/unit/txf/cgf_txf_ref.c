@@ -14,6 +14,8 @@
 #define TR_SLOTS 239
 #define TR_FRAME_BITS (TR_FRAME_WORDS * ER_WORD)
 #define TR_FAS_BITS 48
+#define TR_ANN_BYTE 13
+#define TR_ANN_IDLE 0x3F
 #define TR_MAX_BLOCKS 16
 #define TR_MAX_SLOTS (TR_MAX_BLOCKS * ER_INFO_WORDS)
 #define TR_MAX_LINES (TR_MAX_BLOCKS * 8 * TR_FRAME_WORDS)
@@ -69,7 +71,7 @@ void txf_ref_reset(int rand_en, int thr, int mask_en, int mask_mfas, int mask_wo
     }
 }
 
-/* The word placed in the next info slot, before FAS and MFAS */
+/* The word placed in the next info slot, before FAS, MFAS and the announcement */
 void txf_ref_slot(const svBitVecVal *data)
 {
     if (tr_slots >= TR_MAX_SLOTS) return;
@@ -82,6 +84,8 @@ void txf_ref_slot(const svBitVecVal *data)
         int mfas = (tr_slots / TR_SLOTS) % 256;
         for (int j = 0; j < TR_FAS_BITS; j++) w[j] = (tr_fas[j / 8] >> (7 - j % 8)) & 1;
         for (int j = 0; j < 8; j++) w[TR_FAS_BITS + j] = (mfas >> (7 - j)) & 1;
+        /* No mode change is requested here, so every frame announces super-FEC with 63 */
+        for (int j = 0; j < 8; j++) w[8 * TR_ANN_BYTE + j] = (TR_ANN_IDLE >> (7 - j)) & 1;
     }
     tr_slots++;
     if (tr_slots % ER_INFO_WORDS == 0) {

@@ -77,6 +77,12 @@ module tb_cgf_txf;
       .cfg_inj_mask_mfas(cfg_inj_mask_mfas),
       .cfg_inj_mask_word(cfg_inj_mask_word),
       .cfg_inj_mask     (cfg_inj_mask),
+      .mode_rst_n       (rst_n),
+      .cfg_fec_mode     (1'b0),
+      .cfg_fec_lead     (6'd0),
+      .cfg_fec_commit   (1'b0),
+      .sts_fec_mode_tx  (),
+      .sts_fec_pending  (),
       .sts_inj_count    (sts_inj_count),
       .sts_tx_underrun  (sts_tx_underrun),
       .sts_tx_discard   (sts_tx_discard),
@@ -88,7 +94,10 @@ module tb_cgf_txf;
       .txf_par_rd       (txf_par_rd),
       .txf_par_slot     (txf_par_slot),
       .txf_par_index    (txf_par_index),
-      .enc_par_data     (enc_par_data)
+      .enc_par_data     (enc_par_data),
+      .txf_rs_rd        (),
+      .txf_rs_fec       (),
+      .rs_enc_data      ('0)
   );
 
   cgf_enc u_enc (

@@ -1,0 +1,30 @@
+# FEC mode units: transmit announcement and receive vote
+TEST_TARGETS += test-mode
+LINT_TARGETS += lint-mode
+
+MODE_RTL := rtl/txf/cgf_txf_mode.v rtl/rxa/cgf_rxa_mode.v
+MODE_TESTS := tx:31 rx:32 rx:33
+
+.PHONY: test-mode lint-mode
+
+$(BUILD)/mode/Vtb_mode: $(MODE_RTL) dv/unit/mode/tb_mode.sv rtl/include/cgf_frame.vh
+	@mkdir -p $(BUILD)/mode
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include \
+	  --top-module tb_mode -Mdir $(BUILD)/mode -o Vtb_mode \
+	  $(MODE_RTL) dv/unit/mode/tb_mode.sv > $(BUILD)/mode/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/mode/build.log; exit 1)
+
+test-mode: $(BUILD)/mode/Vtb_mode
+	@set -e; for t in $(MODE_TESTS); do \
+	  $(BUILD)/mode/Vtb_mode +TEST=$${t%%:*} +SEED=$${t##*:} +verilator+rand+reset+2 +verilator+seed+$${t##*:} > $(BUILD)/mode/$${t%%:*}_$${t##*:}.log 2>&1 \
+	    || { tail -30 $(BUILD)/mode/$${t%%:*}_$${t##*:}.log; echo "test-mode: FAIL ($$t)"; exit 1; }; \
+	  grep -q '^PASS' $(BUILD)/mode/$${t%%:*}_$${t##*:}.log || { echo "test-mode: FAIL ($$t, no PASS line)"; exit 1; }; \
+	  grep -E '^(PASS|tx:|rx:)' $(BUILD)/mode/$${t%%:*}_$${t##*:}.log; \
+	done
+	@echo "test-mode: PASS"
+
+# Include files carry constants for every unit, so unused ones are not reported here
+lint-mode:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include --top-module cgf_txf_mode rtl/txf/cgf_txf_mode.v
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include --top-module cgf_rxa_mode rtl/rxa/cgf_rxa_mode.v
+	$(SLANG) -q --timescale=1ns/100ps -Irtl/include --top tb_mode $(MODE_RTL) dv/unit/mode/tb_mode.sv

@@ -1,0 +1,370 @@
+// RS corrections at readout. Each frame row's record (up to eight lane and value pairs per
+// codeword) is stored by slot and frame row, and the readout fetches the record of every new
+// frame row it reaches, keeping the last two because an info word can straddle two rows. Each
+// lane of a word then takes the values whose lane matches its position in its row.
+module cgf_buf_rs (
+    clk,
+    rst_n,
+    rxa_info_valid,
+    rxa_info_slot,
+    rxa_info_rs,
+    rxa_info_prev_rs,
+    rxa_info_bypass,
+    rs_rec_valid,
+    rs_rec_slot,
+    rs_rec_frow,
+    rs_rec_dec,
+    rs_rec_uncorr,
+    rs_rec_ent_valid,
+    rs_rec_ent_lane,
+    rs_rec_ent_value,
+    rs_rec_corr_cws,
+    rs_rec_uncorr_cws,
+    buf_rs_in_valid,
+    buf_rs_in_index,
+    buf_rs_in_slot,
+    buf_rs_word_s10,
+    buf_rs_bypass_s10,
+    buf_rs_err_s10,
+    buf_rs_mask_s10,
+    sts_rs_corrected,
+    sts_rs_uncorrectable
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cgf_frame.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOT_W = 2;
+  localparam [SLOT_W-1:0] NO_SLOT = 2'd3;
+  localparam integer SYM_W = 8;
+  localparam integer WAYS = 16;
+  localparam integer ENTRIES = 8;
+  localparam integer FIX_N = WAYS * ENTRIES;
+  localparam integer FIX_W = FIX_N * SYM_W;
+  localparam integer FROW_W = 5;
+  localparam integer ADDR_W = SLOT_W + FROW_W;
+  localparam integer DEPTH = CGF_SLOTS * CGF_BLK_FROWS;
+  localparam integer REC_W = 1 + 2 * FIX_W;
+  localparam integer COUNT_W = 32;
+  localparam integer POP_W = 5;
+  localparam integer LANE_W = 8;
+  localparam [FROW_W-1:0] R5_ROWS = CGF_PAR_LAG[FROW_W-1:0];
+  localparam [POP_W-1:0] R5_CODEWORDS = 5'd16;
+
+  // First frame row of info word i is 4i div 239, exact as (i * ROW_MUL) >> ROW_SHIFT for
+  // every index of a block
+  localparam integer ROW_SHIFT = 19;
+  localparam integer ROW_MUL_I = (CGF_WLANES * (1 << ROW_SHIFT) + CGF_INFO_LANES - 1) / CGF_INFO_LANES;
+  localparam integer PROD_W = CGF_IWW + 14;
+  localparam [PROD_W-1:0] ROW_MUL = ROW_MUL_I[PROD_W-1:0];
+  localparam [LANE_W-1:0] INFO_LANES = CGF_INFO_LANES[LANE_W-1:0];
+  localparam integer LANE_IDX_W = CGF_IWW + 2;
+  localparam [LANE_IDX_W-1:0] ROW_LANES = CGF_INFO_LANES[LANE_IDX_W-1:0];
+  localparam [LANE_IDX_W-1:0] WORD_LANES = CGF_WLANES[LANE_IDX_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire rxa_info_valid;
+  input wire [SLOT_W-1:0] rxa_info_slot;
+  input wire rxa_info_rs;
+  input wire rxa_info_prev_rs;
+  input wire rxa_info_bypass;
+  input wire rs_rec_valid;
+  input wire [SLOT_W-1:0] rs_rec_slot;
+  input wire [FROW_W-1:0] rs_rec_frow;
+  input wire rs_rec_dec;
+  input wire [WAYS-1:0] rs_rec_uncorr;
+  input wire [FIX_N-1:0] rs_rec_ent_valid;
+  input wire [FIX_W-1:0] rs_rec_ent_lane;
+  input wire [FIX_W-1:0] rs_rec_ent_value;
+  input wire [POP_W-1:0] rs_rec_corr_cws;
+  input wire [POP_W-1:0] rs_rec_uncorr_cws;
+  input wire buf_rs_in_valid;
+  input wire [CGF_IWW-1:0] buf_rs_in_index;
+  input wire [SLOT_W-1:0] buf_rs_in_slot;
+  output reg buf_rs_word_s10;
+  output reg buf_rs_bypass_s10;
+  output reg buf_rs_err_s10;
+  output reg [CGF_WORD-1:0] buf_rs_mask_s10;
+  output reg [COUNT_W-1:0] sts_rs_corrected;
+  output reg [COUNT_W-1:0] sts_rs_uncorrectable;
+
+  // Mode of the newest word written to each slot. When a block's word 0 is read, that newest
+  // word always belongs to the same block, because the read trails the write by one to two blocks.
+  reg [CGF_SLOTS-1:0] buf_rs_last_rs_q;
+  reg [CGF_SLOTS-1:0] buf_rs_last_prev_q;
+  reg [CGF_SLOTS-1:0] buf_rs_last_bypass_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_last_rs_q     <= {CGF_SLOTS{1'b0}};
+      buf_rs_last_prev_q   <= {CGF_SLOTS{1'b1}};
+      buf_rs_last_bypass_q <= {CGF_SLOTS{1'b0}};
+    end else if (rxa_info_valid && rxa_info_slot != NO_SLOT) begin
+      buf_rs_last_rs_q[rxa_info_slot]     <= rxa_info_rs;
+      buf_rs_last_prev_q[rxa_info_slot]   <= rxa_info_prev_rs;
+      buf_rs_last_bypass_q[rxa_info_slot] <= rxa_info_bypass;
+    end
+  end
+
+  // Record of a frame row. Rows 0 to 17 of the first RS block carry no RS parity, and a row that
+  // is not decoded keeps no correction.
+  wire rec_ok_slot = rs_rec_valid && rs_rec_slot != NO_SLOT;
+  wire rec_rs = buf_rs_last_rs_q[rs_rec_slot];
+  wire rec_r5 = rec_rs && !buf_rs_last_prev_q[rs_rec_slot] && rs_rec_frow < R5_ROWS;
+  wire rec_decoded = rec_rs && !rec_r5 && rs_rec_dec;
+  wire rec_bad = !rec_decoded || rs_rec_uncorr != {WAYS{1'b0}};
+  wire [ADDR_W-1:0] rec_addr = {rs_rec_slot, rs_rec_frow};
+  reg [FIX_W-1:0] rec_value;
+  integer b;
+  integer e;
+
+  // An unused entry is stored with value zero, which corrects nothing wherever it matches
+  always @* begin
+    for (e = 0; e < FIX_N; e = e + 1)
+    rec_value[e*SYM_W+:SYM_W] = (rec_decoded && rs_rec_ent_valid[e]) ?
+        rs_rec_ent_value[e*SYM_W+:SYM_W] : {SYM_W{1'b0}};
+  end
+
+  wire [REC_W-1:0] rec_data = {rec_bad, rs_rec_ent_lane, rec_value};
+
+  // Counts of the row, added one cycle later
+  reg  [POP_W-1:0] buf_rs_add_corr_q;
+  reg  [POP_W-1:0] buf_rs_add_uncorr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_add_corr_q    <= {POP_W{1'b0}};
+      buf_rs_add_uncorr_q  <= {POP_W{1'b0}};
+      sts_rs_corrected     <= {COUNT_W{1'b0}};
+      sts_rs_uncorrectable <= {COUNT_W{1'b0}};
+    end else begin
+      buf_rs_add_corr_q <= (rec_ok_slot && rec_decoded) ? rs_rec_corr_cws : {POP_W{1'b0}};
+      buf_rs_add_uncorr_q <= !(rec_ok_slot && rs_rec_dec) ? {POP_W{1'b0}} :
+                             rec_r5 ? R5_CODEWORDS : rec_decoded ? rs_rec_uncorr_cws : {POP_W{1'b0}};
+      sts_rs_corrected <= sts_rs_corrected + {{(COUNT_W - POP_W) {1'b0}}, buf_rs_add_corr_q};
+      sts_rs_uncorrectable <= sts_rs_uncorrectable + {{(COUNT_W - POP_W) {1'b0}}, buf_rs_add_uncorr_q};
+    end
+  end
+
+  // A fetch consumes the record, so a row that was not written again reads as not decoded
+  reg [DEPTH-1:0] buf_rs_fresh_q;
+  wire rd_fetch;
+  wire [ADDR_W-1:0] rd_addr;
+  wire [REC_W-1:0] rd_data;
+
+  cgf_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(REC_W)
+  ) u_records (
+      .clk      (clk),
+      .ram_re   (rd_fetch),
+      .ram_raddr(rd_addr),
+      .ram_rdata(rd_data),
+      .ram_we   (rec_ok_slot),
+      .ram_waddr(rec_addr),
+      .ram_wdata(rec_data)
+  );
+
+  reg buf_rs_fresh_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_fresh_q  <= {DEPTH{1'b0}};
+      buf_rs_fresh_s5 <= 1'b0;
+    end else begin
+      if (rd_fetch) buf_rs_fresh_q[rd_addr] <= 1'b0;
+      if (rec_ok_slot) buf_rs_fresh_q[rec_addr] <= 1'b1;
+      buf_rs_fresh_s5 <= rd_fetch && buf_rs_fresh_q[rd_addr];
+    end
+  end
+
+  // Readout stage 3: block mode and the first frame row of the word
+  reg [9:3] buf_rs_valid_s;
+  reg [CGF_IWW-1:0] buf_rs_index_s3;
+  reg [SLOT_W-1:0] buf_rs_slot_s3;
+  reg [CGF_SLOTS-1:0] buf_rs_rd_rs_q;
+  reg [CGF_SLOTS-1:0] buf_rs_rd_bypass_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) buf_rs_valid_s <= 7'd0;
+    else buf_rs_valid_s <= {buf_rs_valid_s[8:3], buf_rs_in_valid};
+  end
+
+  always @(posedge clk) begin
+    buf_rs_index_s3 <= buf_rs_in_index;
+    buf_rs_slot_s3  <= buf_rs_in_slot;
+  end
+
+  wire slot_ok_s3 = buf_rs_slot_s3 != NO_SLOT;
+  wire word0_s3 = buf_rs_valid_s[3] && slot_ok_s3 && buf_rs_index_s3 == {CGF_IWW{1'b0}};
+  wire mode_rs_s3 = slot_ok_s3 &&
+      (word0_s3 ? buf_rs_last_rs_q[buf_rs_slot_s3] : buf_rs_rd_rs_q[buf_rs_slot_s3]);
+  wire mode_bypass_s3 = slot_ok_s3 &&
+      (word0_s3 ? buf_rs_last_bypass_q[buf_rs_slot_s3] : buf_rs_rd_bypass_q[buf_rs_slot_s3]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_rd_rs_q     <= {CGF_SLOTS{1'b0}};
+      buf_rs_rd_bypass_q <= {CGF_SLOTS{1'b0}};
+    end else if (word0_s3) begin
+      buf_rs_rd_rs_q[buf_rs_slot_s3]     <= buf_rs_last_rs_q[buf_rs_slot_s3];
+      buf_rs_rd_bypass_q[buf_rs_slot_s3] <= buf_rs_last_bypass_q[buf_rs_slot_s3];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] row_prod = {{(PROD_W - CGF_IWW) {1'b0}}, buf_rs_index_s3} * ROW_MUL;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [FROW_W-1:0] buf_rs_frow_s4;
+  reg [CGF_IWW-1:0] buf_rs_index_s4;
+  reg [SLOT_W-1:0] buf_rs_slot_s4;
+  reg [9:4] buf_rs_mode_s;
+  reg [9:4] buf_rs_bypass_s;
+
+  always @(posedge clk) begin
+    buf_rs_frow_s4  <= row_prod[ROW_SHIFT+:FROW_W];
+    buf_rs_index_s4 <= buf_rs_index_s3;
+    buf_rs_slot_s4  <= buf_rs_slot_s3;
+    buf_rs_mode_s   <= {buf_rs_mode_s[8:4], mode_rs_s3};
+    buf_rs_bypass_s <= {buf_rs_bypass_s[8:4], mode_bypass_s3};
+  end
+
+  // Stage 4: lanes of the word in its rows and the fetch of a new last row
+  wire [LANE_IDX_W-1:0] lane0_s4 = {buf_rs_index_s4, 2'b00};
+  wire [LANE_IDX_W-1:0] row_next_s4 = {{(LANE_IDX_W - FROW_W) {1'b0}}, buf_rs_frow_s4} + 1'b1;
+  wire [LANE_IDX_W-1:0] row_end_s4 = row_next_s4 * ROW_LANES;
+  wire [LANE_IDX_W-1:0] split_wide_s4 = row_end_s4 - lane0_s4;
+  wire [2:0] split_s4 = split_wide_s4 < WORD_LANES ? split_wide_s4[2:0] : 3'd4;
+  wire straddle_s4 = split_s4 != 3'd4;
+  wire [FROW_W-1:0] frow_last_s4 = buf_rs_frow_s4 + {{(FROW_W - 1) {1'b0}}, straddle_s4};
+  wire [LANE_W-1:0] pos0_s4 = INFO_LANES - split_wide_s4[LANE_W-1:0];
+
+  reg buf_rs_cur_q;
+  reg [SLOT_W-1:0] buf_rs_cur_slot_q;
+  reg [FROW_W-1:0] buf_rs_cur_frow_q;
+
+  wire same_row_s4 = buf_rs_cur_q && buf_rs_cur_slot_q == buf_rs_slot_s4 &&
+      buf_rs_cur_frow_q == frow_last_s4;
+  assign rd_fetch = buf_rs_valid_s[4] && buf_rs_slot_s4 != NO_SLOT && !same_row_s4;
+  assign rd_addr  = {buf_rs_slot_s4, frow_last_s4};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_cur_q      <= 1'b0;
+      buf_rs_cur_slot_q <= {SLOT_W{1'b0}};
+      buf_rs_cur_frow_q <= {FROW_W{1'b0}};
+    end else if (rd_fetch) begin
+      buf_rs_cur_q      <= 1'b1;
+      buf_rs_cur_slot_q <= buf_rs_slot_s4;
+      buf_rs_cur_frow_q <= frow_last_s4;
+    end
+  end
+
+  reg buf_rs_fetch_s5;
+  reg [2:0] buf_rs_split_s5;
+  reg [2:0] buf_rs_split_s6;
+  reg [LANE_W-1:0] buf_rs_pos0_s5;
+  reg [LANE_W-1:0] buf_rs_pos0_s6;
+  reg [ADDR_W-1:0] buf_rs_first_s5;
+  reg [ADDR_W-1:0] buf_rs_first_s6;
+  reg [ADDR_W-1:0] buf_rs_last_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) buf_rs_fetch_s5 <= 1'b0;
+    else buf_rs_fetch_s5 <= rd_fetch;
+  end
+
+  always @(posedge clk) begin
+    buf_rs_split_s5 <= split_s4;
+    buf_rs_split_s6 <= buf_rs_split_s5;
+    buf_rs_pos0_s5  <= pos0_s4;
+    buf_rs_pos0_s6  <= buf_rs_pos0_s5;
+    buf_rs_first_s5 <= {buf_rs_slot_s4, buf_rs_frow_s4};
+    buf_rs_first_s6 <= buf_rs_first_s5;
+    buf_rs_last_s5  <= rd_addr;
+  end
+
+  // Stage 5: the fetched record becomes the last row and the last row the previous one
+  reg [REC_W-1:0] buf_rs_prev_rec_q;
+  reg [REC_W-1:0] buf_rs_last_rec_q;
+  reg buf_rs_prev_ok_q;
+  reg buf_rs_last_ok_q;
+  reg [ADDR_W-1:0] buf_rs_prev_tag_q;
+  reg [ADDR_W-1:0] buf_rs_last_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_prev_ok_q  <= 1'b0;
+      buf_rs_last_ok_q  <= 1'b0;
+      buf_rs_prev_tag_q <= {ADDR_W{1'b0}};
+      buf_rs_last_tag_q <= {ADDR_W{1'b0}};
+    end else if (buf_rs_fetch_s5) begin
+      buf_rs_prev_ok_q  <= buf_rs_last_ok_q;
+      buf_rs_last_ok_q  <= buf_rs_fresh_s5;
+      buf_rs_prev_tag_q <= buf_rs_last_tag_q;
+      buf_rs_last_tag_q <= buf_rs_last_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (buf_rs_fetch_s5) begin
+      buf_rs_prev_rec_q <= buf_rs_last_rec_q;
+      buf_rs_last_rec_q <= rd_data;
+    end
+  end
+
+  // Stage 6: each lane takes the values of its row whose lane matches
+  wire straddle_s6 = buf_rs_split_s6 != 3'd4;
+  wire prev_good_s6 = buf_rs_prev_ok_q && !buf_rs_prev_rec_q[REC_W-1] &&
+      buf_rs_prev_tag_q == buf_rs_first_s6;
+  wire last_good_s6 = buf_rs_last_ok_q && !buf_rs_last_rec_q[REC_W-1];
+  wire err_s6 = !last_good_s6 || (straddle_s6 && !prev_good_s6);
+
+  reg [CGF_WORD-1:0] mask_s6;
+  reg [REC_W-1:0] lane_rec;
+  reg [LANE_W-1:0] lane_pos;
+  reg [SYM_W-1:0] fix;
+  integer j;
+
+  always @* begin
+    for (j = 0; j < CGF_WLANES; j = j + 1) begin
+      if (straddle_s6 && j < buf_rs_split_s6) begin
+        lane_rec = buf_rs_prev_rec_q;
+        lane_pos = buf_rs_pos0_s6 + j[LANE_W-1:0];
+      end else begin
+        lane_rec = buf_rs_last_rec_q;
+        lane_pos = straddle_s6 ? j[LANE_W-1:0] - {5'd0, buf_rs_split_s6} :
+                                 buf_rs_pos0_s6 + j[LANE_W-1:0];
+      end
+      for (b = 0; b < WAYS; b = b + 1) begin
+        fix = {SYM_W{1'b0}};
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          if (lane_rec[FIX_W+(b*ENTRIES+e)*LANE_W+:LANE_W] == lane_pos)
+            fix = fix | lane_rec[(b*ENTRIES+e)*SYM_W+:SYM_W];
+        end
+        mask_s6[CGF_WORD-1-CGF_LANE*j-SYM_W*b-:SYM_W] = fix;
+      end
+    end
+  end
+
+  // Stages 7 to 10
+  reg [CGF_WORD-1:0] buf_rs_mask_s7;
+  reg [CGF_WORD-1:0] buf_rs_mask_s8;
+  reg [CGF_WORD-1:0] buf_rs_mask_s9;
+  reg [9:7] buf_rs_err_s;
+
+  always @(posedge clk) begin
+    buf_rs_mask_s7    <= mask_s6;
+    buf_rs_mask_s8    <= buf_rs_mask_s7;
+    buf_rs_mask_s9    <= buf_rs_mask_s8;
+    buf_rs_mask_s10   <= buf_rs_mask_s9;
+    buf_rs_err_s      <= {buf_rs_err_s[8:7], err_s6};
+    buf_rs_err_s10    <= buf_rs_err_s[9];
+    buf_rs_word_s10   <= buf_rs_valid_s[9] && buf_rs_mode_s[9];
+    buf_rs_bypass_s10 <= buf_rs_valid_s[9] && buf_rs_bypass_s[9];
+  end
+
+endmodule
