@@ -13,6 +13,9 @@ module cgf_buf_chk (
     buf_go,
     buf_upd,
     buf_upd_lonely,
+    buf_upd_slot,
+    buf_upd_first,
+    buf_par_counting,
     buf_fetch,
     buf_bm_upd_rd,
     buf_bm_upd_wr,
@@ -52,6 +55,9 @@ module cgf_buf_chk (
   input logic buf_go;
   input logic buf_upd;
   input logic buf_upd_lonely;
+  input logic [1:0] buf_upd_slot;
+  input logic buf_upd_first;
+  input logic [CGF_SLOTS-1:0] buf_par_counting;
   input logic [CGF_SLOTS-1:0] buf_fetch;
   input logic [CGF_SLOTS-1:0] buf_bm_upd_rd;
   input logic [CGF_SLOTS-1:0] buf_bm_upd_wr;
@@ -186,6 +192,12 @@ module cgf_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !buf_upd_lonely)
   else $error("cgf_buf: odd flip group without its even partner");
 
+  // Row pass 1 of a slot never starts while that slot's column parity is still being counted
+  a_par_count_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_upd && buf_upd_first && buf_upd_slot < CGF_SLOTS |-> !buf_par_counting[buf_upd_slot])
+  else $error("cgf_buf: row pass 1 of slot %0d during its parity count", buf_upd_slot);
+
   // One read and one write per bank in every two cycles
   a_pair_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) buf_upd |=> !buf_upd)
@@ -240,6 +252,9 @@ bind cgf_buf cgf_buf_chk u_cgf_buf_chk (
     .buf_go        (buf_go),
     .buf_upd       (buf_upd),
     .buf_upd_lonely(buf_upd_lonely),
+    .buf_upd_slot  (buf_upd_slot),
+    .buf_upd_first (buf_upd_first),
+    .buf_par_counting(buf_par_counting),
     .buf_fetch     (buf_fetch),
     .buf_bm_upd_rd (buf_bm_upd_rd),
     .buf_bm_upd_wr (buf_bm_upd_wr),

@@ -6,4 +6,6 @@ rtl/buf/cgf_buf_flips.v
 rtl/buf/cgf_buf_bank.v
 rtl/buf/cgf_buf_bitmap.v
 rtl/buf/cgf_buf_readout.v
+rtl/buf/cgf_buf_rs.v
+rtl/buf/cgf_buf_par.v
 rtl/buf/cgf_buf.v

@@ -13,6 +13,25 @@ module cgf_buf (
     rxa_info_slot,
     rxa_info_sof,
     rxa_info_sync,
+    rxa_info_rs,
+    rxa_info_prev_rs,
+    rxa_info_bypass,
+    rs_rec_valid,
+    rs_rec_slot,
+    rs_rec_frow,
+    rs_rec_dec,
+    rs_rec_uncorr,
+    rs_rec_ent_valid,
+    rs_rec_ent_lane,
+    rs_rec_ent_value,
+    rs_rec_corr_cws,
+    rs_rec_uncorr_cws,
+    sts_rs_corrected,
+    sts_rs_uncorrectable,
+    rxa_par_valid,
+    rxa_par_data,
+    rxa_par_index,
+    rxa_par_slot,
     itr_flip_valid,
     itr_flip_col,
     itr_flip_first,
@@ -30,7 +49,25 @@ module cgf_buf (
     buf_out_data,
     buf_out_sof,
     buf_out_err,
-    buf_out_oof
+    buf_out_oof,
+    buf_pm_start,
+    buf_pm_start_slot,
+    buf_pm_info_valid,
+    buf_pm_info_slot,
+    buf_pm_info_data,
+    buf_pm_info_mask,
+    buf_pm_rpar_valid,
+    buf_pm_rpar_slot,
+    buf_pm_rpar_data,
+    buf_pm_rpar_mask,
+    buf_pm_cpar_valid,
+    buf_pm_cpar_slot,
+    buf_pm_cpar_data,
+    buf_pm_cpar_mask,
+    buf_pm_done,
+    buf_pm_done_slot,
+    buf_pm_done_decoded,
+    buf_pm_done_uncorr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -45,6 +82,13 @@ module cgf_buf (
   localparam integer TILE_W = $clog2(CGF_NTILE);
   localparam integer LINE_W = $clog2(CGF_TILE);
   localparam integer MASK_W = CGF_NTILE * CGF_TILE * CGF_TILE;
+  localparam integer RS_FROW_W = 5;
+  localparam integer RS_WAYS = 16;
+  localparam integer RS_ENT = 128;
+  localparam integer RS_SYM_W = 8;
+  localparam integer RS_CW_W = 5;
+  localparam integer ROW_W = CGF_RW + 1;
+  localparam integer PAR_W = 32;
 
   // Cycles from the pacing pulse to buf_out_valid, two of them for the registered bank
   // controls of the delay buffer and the bitmaps
@@ -60,6 +104,25 @@ module cgf_buf (
   input wire [SLOT_W-1:0] rxa_info_slot;
   input wire rxa_info_sof;
   input wire rxa_info_sync;
+  input wire rxa_info_rs;
+  input wire rxa_info_prev_rs;
+  input wire rxa_info_bypass;
+  input wire rs_rec_valid;
+  input wire [SLOT_W-1:0] rs_rec_slot;
+  input wire [RS_FROW_W-1:0] rs_rec_frow;
+  input wire rs_rec_dec;
+  input wire [RS_WAYS-1:0] rs_rec_uncorr;
+  input wire [RS_ENT-1:0] rs_rec_ent_valid;
+  input wire [RS_ENT*RS_SYM_W-1:0] rs_rec_ent_lane;
+  input wire [RS_ENT*RS_SYM_W-1:0] rs_rec_ent_value;
+  input wire [RS_CW_W-1:0] rs_rec_corr_cws;
+  input wire [RS_CW_W-1:0] rs_rec_uncorr_cws;
+  output wire [31:0] sts_rs_corrected;
+  output wire [31:0] sts_rs_uncorrectable;
+  input wire rxa_par_valid;
+  input wire [CGF_WORD-1:0] rxa_par_data;
+  input wire [CGF_PWW-1:0] rxa_par_index;
+  input wire [SLOT_W-1:0] rxa_par_slot;
   input wire itr_flip_valid;
   input wire itr_flip_col;
   input wire itr_flip_first;
@@ -78,6 +141,24 @@ module cgf_buf (
   output wire buf_out_sof;
   output wire buf_out_err;
   output wire buf_out_oof;
+  output wire buf_pm_start;
+  output wire [SLOT_W-1:0] buf_pm_start_slot;
+  output wire buf_pm_info_valid;
+  output wire [SLOT_W-1:0] buf_pm_info_slot;
+  output wire [CGF_WORD-1:0] buf_pm_info_data;
+  output wire [CGF_WORD-1:0] buf_pm_info_mask;
+  output wire buf_pm_rpar_valid;
+  output wire [SLOT_W-1:0] buf_pm_rpar_slot;
+  output wire [PAR_W-1:0] buf_pm_rpar_data;
+  output wire [PAR_W-1:0] buf_pm_rpar_mask;
+  output wire buf_pm_cpar_valid;
+  output wire [SLOT_W-1:0] buf_pm_cpar_slot;
+  output wire [PAR_W-1:0] buf_pm_cpar_data;
+  output wire [PAR_W-1:0] buf_pm_cpar_mask;
+  output wire buf_pm_done;
+  output wire [SLOT_W-1:0] buf_pm_done_slot;
+  output wire buf_pm_done_decoded;
+  output wire buf_pm_done_uncorr;
 
   // Pacing
   wire buf_go;
@@ -177,6 +258,13 @@ module cgf_buf (
   wire [            LINE_W-1:0] buf_fetch_line;
   wire [CGF_SLOTS*CGF_GRID-1:0] buf_rows;
 
+  // Parity count fetches, never in a cycle of a readout fetch or an update of their slot
+  wire [         CGF_SLOTS-1:0] buf_par_fetch;
+  wire [            TILE_W-1:0] buf_par_fetch_tile;
+  wire [            LINE_W-1:0] buf_par_fetch_line;
+  wire [         CGF_SLOTS-1:0] buf_par_busy;
+  reg  [         CGF_SLOTS-1:0] buf_upd_q;
+
   // Port activity, watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         CGF_SLOTS-1:0] buf_bm_upd_rd;
@@ -194,9 +282,9 @@ module cgf_buf (
           .buf_bm_upd_col   (buf_upd_col),
           .buf_bm_upd_pair  (buf_upd_pair),
           .buf_bm_upd_mask  (buf_upd_mask),
-          .buf_bm_fetch     (buf_fetch[s]),
-          .buf_bm_fetch_tile(buf_fetch_tile),
-          .buf_bm_fetch_line(buf_fetch_line),
+          .buf_bm_fetch     (buf_fetch[s] || buf_par_fetch[s]),
+          .buf_bm_fetch_tile(buf_fetch[s] ? buf_fetch_tile : buf_par_fetch_tile),
+          .buf_bm_fetch_line(buf_fetch[s] ? buf_fetch_line : buf_par_fetch_line),
           .buf_bm_row       (buf_rows[s*CGF_GRID+:CGF_GRID]),
           .buf_bm_upd_rd    (buf_bm_upd_rd[s]),
           .buf_bm_upd_wr    (buf_bm_upd_wr[s]),
@@ -205,7 +293,66 @@ module cgf_buf (
     end
   endgenerate
 
+  generate
+    for (s = 0; s < CGF_SLOTS; s = s + 1) begin : g_busy
+      assign buf_par_busy[s] = buf_fetch[s] || (buf_upd && (buf_upd_slot == s)) || buf_upd_q[s];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_upd_q <= {CGF_SLOTS{1'b0}};
+    end else begin
+      buf_upd_q <= buf_upd ? (3'b001 << buf_upd_slot) : 3'b000;
+    end
+  end
+
+  // RS corrections and flags
+  wire                buf_rs_word;
+  wire                buf_rs_bypass;
+  wire                buf_rs_err;
+  wire [CGF_WORD-1:0] buf_rs_mask;
+
+  cgf_buf_rs u_rs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rxa_info_valid      (rxa_info_valid),
+      .rxa_info_slot       (rxa_info_slot),
+      .rxa_info_rs         (rxa_info_rs),
+      .rxa_info_prev_rs    (rxa_info_prev_rs),
+      .rxa_info_bypass     (rxa_info_bypass),
+      .rs_rec_valid        (rs_rec_valid),
+      .rs_rec_slot         (rs_rec_slot),
+      .rs_rec_frow         (rs_rec_frow),
+      .rs_rec_dec          (rs_rec_dec),
+      .rs_rec_uncorr       (rs_rec_uncorr),
+      .rs_rec_ent_valid    (rs_rec_ent_valid),
+      .rs_rec_ent_lane     (rs_rec_ent_lane),
+      .rs_rec_ent_value    (rs_rec_ent_value),
+      .rs_rec_corr_cws     (rs_rec_corr_cws),
+      .rs_rec_uncorr_cws   (rs_rec_uncorr_cws),
+      .buf_rs_in_valid     (buf_rd_valid),
+      .buf_rs_in_index     (buf_rd_index),
+      .buf_rs_in_slot      (buf_rd_tag_slot),
+      .buf_rs_word_s10     (buf_rs_word),
+      .buf_rs_bypass_s10   (buf_rs_bypass),
+      .buf_rs_err_s10      (buf_rs_err),
+      .buf_rs_mask_s10     (buf_rs_mask),
+      .sts_rs_corrected    (sts_rs_corrected),
+      .sts_rs_uncorrectable(sts_rs_uncorrectable)
+  );
+
   // Readout
+  wire               buf_ro_row_req;
+  wire [ SLOT_W-1:0] buf_ro_row_slot;
+  wire [  ROW_W-1:0] buf_ro_row_num;
+  wire [CGF_PAR-1:0] buf_ro_row_par;
+  wire               buf_ro_cnt_valid;
+  wire               buf_ro_end;
+  wire [ SLOT_W-1:0] buf_ro_end_slot;
+  wire               buf_ro_end_decoded;
+  wire               buf_ro_end_uncorr;
+
   cgf_buf_readout u_readout (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -222,6 +369,10 @@ module cgf_buf (
       .itr_blk_slot     (itr_blk_slot),
       .itr_blk_decoded  (itr_blk_decoded),
       .itr_blk_uncorr   (itr_blk_uncorr),
+      .buf_rs_word_s10  (buf_rs_word),
+      .buf_rs_bypass_s10(buf_rs_bypass),
+      .buf_rs_err_s10   (buf_rs_err),
+      .buf_rs_mask_s10  (buf_rs_mask),
       .buf_ro_fetch     (buf_fetch),
       .buf_ro_fetch_tile(buf_fetch_tile),
       .buf_ro_fetch_line(buf_fetch_line),
@@ -232,7 +383,63 @@ module cgf_buf (
       .buf_out_data     (buf_out_data),
       .buf_out_sof      (buf_out_sof),
       .buf_out_err      (buf_out_err),
-      .buf_out_oof      (buf_out_oof)
+      .buf_out_oof      (buf_out_oof),
+      .buf_ro_pm_start     (buf_pm_start),
+      .buf_ro_pm_start_slot(buf_pm_start_slot),
+      .buf_ro_row_req      (buf_ro_row_req),
+      .buf_ro_row_slot     (buf_ro_row_slot),
+      .buf_ro_row_num      (buf_ro_row_num),
+      .buf_ro_row_par      (buf_ro_row_par),
+      .buf_ro_cnt_valid    (buf_ro_cnt_valid),
+      .buf_ro_cnt_slot     (buf_pm_info_slot),
+      .buf_ro_cnt_data     (buf_pm_info_data),
+      .buf_ro_cnt_mask     (buf_pm_info_mask),
+      .buf_ro_end          (buf_ro_end),
+      .buf_ro_end_slot     (buf_ro_end_slot),
+      .buf_ro_end_decoded  (buf_ro_end_decoded),
+      .buf_ro_end_uncorr   (buf_ro_end_uncorr)
+  );
+
+  assign buf_pm_info_valid = buf_ro_cnt_valid && (buf_pm_info_slot != NO_SLOT);
+
+  // Received parity and the parity compares
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CGF_SLOTS-1:0] buf_par_counting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cgf_buf_par u_par (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rxa_par_valid      (rxa_par_valid),
+      .rxa_par_data       (rxa_par_data),
+      .rxa_par_index      (rxa_par_index),
+      .rxa_par_slot       (rxa_par_slot),
+      .buf_par_row_req    (buf_ro_row_req),
+      .buf_par_row_slot   (buf_ro_row_slot),
+      .buf_par_row_num    (buf_ro_row_num),
+      .buf_par_row_flips  (buf_ro_row_par),
+      .buf_par_end        (buf_ro_end),
+      .buf_par_end_slot   (buf_ro_end_slot),
+      .buf_par_end_decoded(buf_ro_end_decoded),
+      .buf_par_end_uncorr (buf_ro_end_uncorr),
+      .buf_par_busy       (buf_par_busy),
+      .buf_par_fetch      (buf_par_fetch),
+      .buf_par_fetch_tile (buf_par_fetch_tile),
+      .buf_par_fetch_line (buf_par_fetch_line),
+      .buf_par_rows       (buf_rows),
+      .buf_par_counting   (buf_par_counting),
+      .buf_pm_rpar_valid  (buf_pm_rpar_valid),
+      .buf_pm_rpar_slot   (buf_pm_rpar_slot),
+      .buf_pm_rpar_data   (buf_pm_rpar_data),
+      .buf_pm_rpar_mask   (buf_pm_rpar_mask),
+      .buf_pm_cpar_valid  (buf_pm_cpar_valid),
+      .buf_pm_cpar_slot   (buf_pm_cpar_slot),
+      .buf_pm_cpar_data   (buf_pm_cpar_data),
+      .buf_pm_cpar_mask   (buf_pm_cpar_mask),
+      .buf_pm_done        (buf_pm_done),
+      .buf_pm_done_slot   (buf_pm_done_slot),
+      .buf_pm_done_decoded(buf_pm_done_decoded),
+      .buf_pm_done_uncorr (buf_pm_done_uncorr)
   );
 
 endmodule

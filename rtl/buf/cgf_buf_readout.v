@@ -2,7 +2,8 @@
 // row (q+154)/993 and column (q+154) mod 993, so a word covers one or two array rows. We
 // fetch each new row from the slot bitmap once, keep the last two rows in column order and
 // cut the word's mask out with a funnel shift. The mask is applied only to words of the run
-// that the scheduler started in that slot and reported decoded.
+// that the scheduler started in that slot and reported decoded. Words of an RS block take the
+// RS mask and flag instead, and a block in bypass gets no mask at all.
 module cgf_buf_readout (
     clk,
     rst_n,
@@ -19,6 +20,10 @@ module cgf_buf_readout (
     itr_blk_slot,
     itr_blk_decoded,
     itr_blk_uncorr,
+    buf_rs_word_s10,
+    buf_rs_bypass_s10,
+    buf_rs_err_s10,
+    buf_rs_mask_s10,
     buf_ro_fetch,
     buf_ro_fetch_tile,
     buf_ro_fetch_line,
@@ -29,7 +34,21 @@ module cgf_buf_readout (
     buf_out_data,
     buf_out_sof,
     buf_out_err,
-    buf_out_oof
+    buf_out_oof,
+    buf_ro_pm_start,
+    buf_ro_pm_start_slot,
+    buf_ro_row_req,
+    buf_ro_row_slot,
+    buf_ro_row_num,
+    buf_ro_row_par,
+    buf_ro_cnt_valid,
+    buf_ro_cnt_slot,
+    buf_ro_cnt_data,
+    buf_ro_cnt_mask,
+    buf_ro_end,
+    buf_ro_end_slot,
+    buf_ro_end_decoded,
+    buf_ro_end_uncorr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -79,6 +98,10 @@ module cgf_buf_readout (
   input wire [SLOT_W-1:0] itr_blk_slot;
   input wire itr_blk_decoded;
   input wire itr_blk_uncorr;
+  input wire buf_rs_word_s10;
+  input wire buf_rs_bypass_s10;
+  input wire buf_rs_err_s10;
+  input wire [CGF_WORD-1:0] buf_rs_mask_s10;
   output wire [CGF_SLOTS-1:0] buf_ro_fetch;
   output wire [TILE_W-1:0] buf_ro_fetch_tile;
   output wire [LINE_W-1:0] buf_ro_fetch_line;
@@ -90,6 +113,20 @@ module cgf_buf_readout (
   output reg buf_out_sof;
   output reg buf_out_err;
   output reg buf_out_oof;
+  output reg buf_ro_pm_start;
+  output reg [SLOT_W-1:0] buf_ro_pm_start_slot;
+  output wire buf_ro_row_req;
+  output wire [SLOT_W-1:0] buf_ro_row_slot;
+  output wire [ROW_W-1:0] buf_ro_row_num;
+  output wire [CGF_PAR-1:0] buf_ro_row_par;
+  output wire buf_ro_cnt_valid;
+  output wire [SLOT_W-1:0] buf_ro_cnt_slot;
+  output wire [CGF_WORD-1:0] buf_ro_cnt_data;
+  output wire [CGF_WORD-1:0] buf_ro_cnt_mask;
+  output wire buf_ro_end;
+  output wire [SLOT_W-1:0] buf_ro_end_slot;
+  output wire buf_ro_end_decoded;
+  output wire buf_ro_end_uncorr;
 
   // Word tags down the pipeline
   reg [10:3] buf_ro_valid_s;
@@ -173,14 +210,18 @@ module cgf_buf_readout (
     buf_ro_sync_s   <= {buf_ro_sync_s[9:3], buf_ro_in_sync};
   end
 
-  // Block readout start
+  // Block readout start, for the scheduler and for the monitors' block sums
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_rd_start <= 1'b0;
       buf_rd_slot  <= {SLOT_W{1'b0}};
+      buf_ro_pm_start <= 1'b0;
+      buf_ro_pm_start_slot <= {SLOT_W{1'b0}};
     end else begin
       buf_rd_start <= buf_ro_valid_s[3] && buf_ro_sync_s[3] && (buf_ro_index_s3 == {CGF_IWW{1'b0}});
       buf_rd_slot <= buf_ro_slot_s3;
+      buf_ro_pm_start <= buf_ro_valid_s[3] && (buf_ro_index_s3 == {CGF_IWW{1'b0}});
+      buf_ro_pm_start_slot <= buf_ro_slot_s3;
     end
   end
 
@@ -306,10 +347,16 @@ module cgf_buf_readout (
   // Back to column order: tile J of the row sits in bank (I+J) mod 32
   wire [2*CGF_GRID-1:0] buf_ro_slices_twice = {2{buf_ro_slices_s7}};
 
-  // Columns 993 and up hold row parity and are never output
+  // Columns 993 to 1022 hold row parity, which is never output but counted. Column 1023 is padding.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CGF_GRID-1:0] buf_ro_row = buf_ro_slices_twice[CGF_TILE*buf_ro_tile_s7+:CGF_GRID];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Row parity flips, three cycles after the row request
+  assign buf_ro_row_req = buf_ro_new_row;
+  assign buf_ro_row_slot = buf_ro_slot_s4;
+  assign buf_ro_row_num = buf_ro_row_last;
+  assign buf_ro_row_par = buf_ro_row[CGF_COLS-1:CGF_INFO_COLS];
   reg [CGF_INFO_COLS-1:0] buf_ro_prev_row_q;
   reg [CGF_INFO_COLS-1:0] buf_ro_last_row_q;
 
@@ -379,6 +426,17 @@ module cgf_buf_readout (
     end
   end
 
+  // Received word and its flips for the monitors, and the end of each recorded block. An RS block
+  // is not counted here, because the super-FEC result is never applied to it.
+  assign buf_ro_cnt_valid = buf_ro_valid_s[10];
+  assign buf_ro_cnt_slot = buf_ro_slot_s10;
+  assign buf_ro_cnt_data = buf_ro_data_s10;
+  assign buf_ro_cnt_mask = buf_ro_mask_s10;
+  assign buf_ro_end = buf_ro_blk_end;
+  assign buf_ro_end_slot = buf_ro_slot_s10;
+  assign buf_ro_end_decoded = buf_ro_apply && !buf_rs_word_s10;
+  assign buf_ro_end_uncorr = !buf_ro_corrected;
+
   // Output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,13 +447,15 @@ module cgf_buf_readout (
     end else begin
       buf_out_valid <= buf_ro_valid_s[10];
       buf_out_sof   <= buf_ro_valid_s[10] && buf_ro_sof_s[10];
-      buf_out_err   <= buf_ro_valid_s[10] && !buf_ro_corrected;
+      buf_out_err   <= buf_ro_valid_s[10] && (buf_rs_word_s10 ? buf_rs_err_s10 : !buf_ro_corrected);
       buf_out_oof   <= buf_ro_valid_s[10] && !buf_ro_sync_s[10];
     end
   end
 
   always @(posedge clk) begin
-    buf_out_data <= buf_ro_data_s10 ^ (buf_ro_apply ? buf_ro_mask_s10 : {CGF_WORD{1'b0}});
+    buf_out_data <= buf_ro_data_s10 ^ (buf_rs_bypass_s10 ? {CGF_WORD{1'b0}} :
+                                       buf_rs_word_s10 ? buf_rs_mask_s10 :
+                                       buf_ro_apply ? buf_ro_mask_s10 : {CGF_WORD{1'b0}});
   end
 
 endmodule

@@ -1,0 +1,32 @@
+# cgf_pm unit test and lint
+PM_BUILD := $(BUILD)/pm
+PM_RTL := $(shell cat rtl/pm/cgf_pm.f)
+PM_TB := dv/checkers/cgf_pm_chk.sv dv/unit/pm/tb_pm.sv
+PM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	--x-assign unique --x-initial unique --top-module tb_pm -CFLAGS -O2
+PM_SEEDS := 1 2 3
+
+TEST_TARGETS += test-pm
+LINT_TARGETS += lint-pm
+.PHONY: test-pm lint-pm
+
+$(PM_BUILD)/tb_pm: $(PM_RTL) $(PM_TB) $(wildcard rtl/include/*.vh) rtl/pm/cgf_pm.f
+	@mkdir -p $(PM_BUILD)
+	$(VERILATOR) $(PM_VFLAGS) -Mdir $(PM_BUILD)/obj -o ../tb_pm $(PM_TB) $(PM_RTL)
+
+# Random initial state for every register, one run per seed
+test-pm: $(PM_BUILD)/tb_pm
+	@set -e; for seed in $(PM_SEEDS); do \
+		log=$(PM_BUILD)/run_$$seed.log; \
+		if ! $(PM_BUILD)/tb_pm +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; then \
+			tail -n 30 $$log; echo "test-pm: FAIL (seed $$seed)"; exit 1; fi; \
+		grep '^tb_pm\|^cgf_pm_chk' $$log; \
+		grep -q '^PASS: tb_pm' $$log || { tail -n 30 $$log; echo "test-pm: FAIL (seed $$seed)"; exit 1; }; \
+		grep '^PASS' $$log; \
+	done
+	@echo "test-pm: PASS"
+
+lint-pm:
+	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module cgf_pm $(PM_RTL)
+	$(SLANG) -q -Irtl/include --top cgf_pm $(PM_RTL)
+	$(SLANG) -q -Irtl/include --top tb_pm $(PM_RTL) $(PM_TB)

@@ -1,0 +1,2 @@
+rtl/pm/cgf_pm_popcnt.v
+rtl/pm/cgf_pm.v
