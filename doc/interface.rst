@@ -3,7 +3,7 @@ Interface
 
 This page gives everything that can be seen at the ports of the two tops and on the streams between units. Names of constants refer to the localparam include files in ``rtl/include`` (``cgf_gf.vh``, ``cgf_code.vh``, ``cgf_frame.vh``, ``cgf_sched.vh``). Bit 511 of a word is transmitted first, and byte 0 of a word is bits 511:504. A GF(2^10) element is a 10-bit vector in the polynomial basis of x^10+x^3+1, bit i being the coefficient of alpha^i. A syndrome word is 30 bits wide and holds {S5, S3, S1}, with S1 in bits 9:0.
 
-The terminal top ``cgf_term_top`` exists. The regenerator top ``cgf_regen_top`` and the APB4 register port are not built yet, and their rows below are marked as such.
+The terminal top ``cgf_term_top`` exists, with its APB4 register port. The regenerator top ``cgf_regen_top`` is not built yet.
 
 Clock and resets
 ----------------
@@ -22,9 +22,9 @@ Clock and resets
    * - ``rst_n``
      - in
      - 1
-     - Datapath reset, active low, asserted asynchronously and released through ``cgf_rst_sync``.
+     - Datapath reset, active low. It is synchronized and sequenced by ``cgf_csr`` (see "Resets" under "Registers (APB4)").
 
-While ``rst_n`` is low and for the three cycles of the reset synchronizer after its release, ``s_axis_tready``, ``tx_line_valid`` and ``m_axis_tvalid`` are low and ``rx_line_valid`` and ``tx_line_req`` are ignored. The first line word accepted after reset is the one that arrives in the first cycle in which the synchronized reset is high. That word and the following ones start the aligner's hunt.
+From the second cycle after ``rst_n`` falls until the third cycle after it rises, ``s_axis_tready``, ``tx_line_valid`` and ``m_axis_tvalid`` are low and ``rx_line_valid`` and ``tx_line_req`` are ignored. The two cycles before that still belong to the run that the reset ends. The first line word accepted after reset is the one that arrives in the first cycle in which the datapath is out of reset, the third cycle after ``rst_n`` rises. That word and the following ones start the aligner's hunt.
 
 Line receive
 ------------
@@ -72,7 +72,7 @@ Line transmit
 
 Requests follow the same envelope as the receive side. The first line word after reset is word 0 of a frame with MFAS 0, so it starts block 0. ``CGF_D_TX`` is 8. A request made while ``rst_n`` is low is ignored, and a request in the first cycle after release is served. A reset in mid-traffic drops the words in flight and the next line word is again word 0 of MFAS 0.
 
-Line word k of a frame holds frame lanes 4k to 4k+3, and frame lane 255r+j is lane j of frame row r. Lanes 0 to 238 of a row carry info words in slot order, four lanes each, and lanes 239 to 254 carry the parity stream. Frame row k of a block (k = 0 to 31, counted from the frame with MFAS[2:0] = 0) takes, in FEC lane 239+j, stream bits 2048m+128j to 2048m+128j+127 of block b, where m = k-18 and b is the current block for k of 18 or more, and m = k+14 and b is the previous block otherwise. Frame rows 0 to 17 of the first block after reset carry zeros there.
+Line word k of a frame holds frame lanes 4k to 4k+3, and frame lane 255r+j is lane j of frame row r. Lanes 0 to 238 of a row carry info words in slot order, four lanes each, and lanes 239 to 254 carry the parity stream. Frame row k of a block (k = 0 to 31, counted from the frame with MFAS[2:0] = 0) takes, in FEC lane 239+j, stream bits 2048m+128j to 2048m+128j+127 of block b, where m = k-18 and b is the current block for k of 18 or more, and m = k+14 and b is the previous block otherwise. Frame rows 0 to 17 of the first block after reset carry zeros there. In RS mode the FEC lanes carry RS parity instead, as given in "Mode control".
 
 The scrambler runs over every bit of the frame except the 48 FAS bits. Its state s[15:0] is 16'hFFFF at the first bit of the MFAS byte. For each bit in transmission order the line bit is the data bit XOR s[15], and then s becomes {s[14:0], s[15]^s[14]^s[12]^s[3]}. The parity stream is computed on the unscrambled bits.
 
@@ -105,7 +105,7 @@ Client transmit (AXI4-Stream, terminal build)
      - 1
      - Frame start. Marks info word 0 of a frame (the word whose first lane is overhead lane 0 of frame row 0).
 
-A frame holds 239 info words, so ``s_axis_tready`` is high in the request cycle of each of the 239 info slots of a frame, except while a frame-start word waits for slot 0. A transfer takes place when both are high. Bytes 0 to 6 of info word 0 of each frame are replaced by FAS and MFAS, so the client's values there are not sent.
+A frame holds 239 info words, so ``s_axis_tready`` is high in the request cycle of each of the 239 info slots of a frame, except while a frame-start word waits for slot 0. A transfer takes place when both are high. Bytes 0 to 6 of info word 0 of each frame are replaced by FAS and MFAS, and byte 13 by the mode announcement, so the client's values there are not sent.
 
 If ``s_axis_tvalid`` is low in a slot's request cycle, the slot is sent as zeros, frame timing holds and the sticky ``sts_tx_underrun`` is set. A word marked as frame start is always placed in info slot 0. A marked word offered at another slot waits there with ``s_axis_tready`` low, and its slots up to the end of the frame are sent as zeros with ``sts_tx_underrun`` set. An unmarked word offered at slot 0 is taken and discarded, and so is every following unmarked word, one per slot, with the slots sent as zeros, until a marked word arrives. Each discarded word counts in ``sts_tx_discard``. In either case the client is realigned within one frame.
 
@@ -136,7 +136,7 @@ Client receive (AXI4-Stream without TREADY, terminal build)
    * - ``m_axis_tuser[1]``
      - out
      - 1
-     - Not corrected: the word's block was not decoded (out of frame, slip, incomplete or cut) or stayed uncorrectable after seven iterations.
+     - Not corrected. In super-FEC mode the word's block was not decoded (out of frame, slip, incomplete or cut) or stayed uncorrectable after seven iterations. In RS mode one of the word's lanes is in a frame row that holds an uncorrectable codeword or is not RS decoded (see "Mode control").
    * - ``m_axis_tuser[2]``
      - out
      - 1
@@ -146,15 +146,15 @@ The line word that held the first lane is counted after alignment. The aligner r
 
 Every line word that arrives carries zero or one info word start. The output carries exactly one word for each start, so the output word count equals the input word count for every block and in every state.
 
-Configuration and status ports
-------------------------------
+Injector controls and datapath status
+-------------------------------------
 
-Until the register file exists, the controls of the error injector and the aligner are top-level ports. They are sampled every cycle.
+The controls of the error injector and the status of the framer, the aligner and the bounds check are fields of the registers below (``INJ_CTRL``, ``INJ_THR``, ``INJ_MASK0`` to ``INJ_MASK15``, ``INJ_COUNT``, ``STATUS`` and ``TX_DISCARD``). The table gives the signals behind them inside ``cgf_term_top``, which testbenches can follow through the hierarchy. Each control takes a written value from the second cycle after the access cycle and is sampled every cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Port
+   * - Signal
      - Dir
      - Width
      - Description
@@ -206,8 +206,502 @@ Until the register file exists, the controls of the error injector and the align
      - out
      - 1
      - Out of multiframe.
+   * - ``sts_flip_oob``
+     - out
+     - 1
+     - A flip outside the array reached the bounds check of ``cgf_rvt`` and was dropped. Sticky, cleared by ``rst_n``.
 
 The injector's LFSR is reset to 16'hACE1 and steps 32 times for every line word, each step being s = {s[14:0], s[15]^s[13]^s[12]^s[10]}. The state after the first 16 steps is compared with ``cfg_inj_rand_thr`` and bits 8:0 of the state after all 32 give the position, as the index into ``tx_line_data``. With a random hit and the mask on the same word, the two patterns are XORed, and ``sts_inj_count`` adds the bits that actually changed. The injector controls are used in the fourth cycle after the word's ``tx_line_req``, and ``sts_inj_count`` includes a word from the cycle in which the word leaves. For example, a threshold of 16'h0900 hits about one word in 28.
+
+Registers (APB4)
+----------------
+
+The register file ``cgf_csr`` is an APB4 slave on ``clk``, reset by ``presetn``. It holds the controls of the injector, the loopbacks, the FEC mode requests and the SD and SF thresholds, shows the live status of the datapath, collects interrupt events in sticky bits and reads the monitoring counters latched at the last PM tick. Software sees it through ``sw/cgf_regs.h``, which gives the same offsets and fields as the tables below.
+
+.. list-table:: APB4 and interrupt ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``presetn``
+     - in
+     - 1
+     - Register reset, active low. It is synchronized and sequenced like ``rst_n`` (see "Resets" below).
+   * - ``psel``
+     - in
+     - 1
+     - Select.
+   * - ``penable``
+     - in
+     - 1
+     - Access phase.
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``pwrite``
+     - in
+     - 1
+     - Write.
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - Write byte lanes, bit n for ``pwdata[8n+7:8n]``.
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored. Every access is allowed whatever its protection type.
+   * - ``prdata``
+     - out
+     - 32
+     - Read data, valid in the access cycle with ``pready`` high.
+   * - ``pready``
+     - out
+     - 1
+     - High in every cycle in which the register side is out of reset.
+   * - ``pslverr``
+     - out
+     - 1
+     - Error response, only in the access cycle with ``pready`` high.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high.
+
+Transfers
+~~~~~~~~~
+
+Out of reset every transfer completes with no wait state, in its first access cycle. A write takes effect at the end of that cycle, and a read returns the value the register holds in that cycle. A byte lane whose ``pstrb`` bit is low keeps its old value, and this applies to the write-1-to-clear and command bits as well. ``pstrb`` must be zero on a read.
+
+``pslverr`` is raised, and the transfer has no effect, in these cases:
+
+* the address is not in the map (the read data is then zero);
+* a write to a read-only register (``ID``, ``STATUS`` and every counter);
+* a write of ``FEC_CMD`` with ``COMMIT`` set while the register side does not sample the datapath (see "Resets") or while ``FEC_CTRL.LEAD`` is outside 32 to 62.
+
+Register map
+~~~~~~~~~~~~
+
+Every register is 32 bits wide. Bits not listed read as zero and ignore writes. Access RW is read and write, RO is read only, W1C is write 1 to clear, and WO reads as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 15 7 12 57
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43474601
+     - 31:8 ``CGF`` in ASCII, 7:0 register map version 1.
+   * - 0x004
+     - ``SCRATCH``
+     - RW
+     - 0
+     - 31:0 free for software.
+   * - 0x008
+     - ``FEC_CTRL``
+     - RW
+     - 0x00002000
+     - 0 ``MODE``, the mode requested by the next commit (0 super-FEC, 1 RS). 13:8 ``LEAD``, the switch lead in blocks (32 to 62). 16 ``BYPASS``, the decoder bypass request (kept by a register reset, see below).
+   * - 0x00C
+     - ``FEC_CMD``
+     - WO
+     - 0
+     - 0 ``COMMIT``. Writing 1 commits ``MODE`` and ``LEAD`` to the transmitter.
+   * - 0x010
+     - ``LOOP_CTRL``
+     - RW
+     - 0
+     - 0 ``LINE``, line loopback. 1 ``CLIENT``, client loopback.
+   * - 0x014
+     - ``INJ_CTRL``
+     - RW
+     - 0
+     - 0 ``RAND_EN``. 1 ``MASK_EN``. 23:16 ``MASK_MFAS``. 31:24 ``MASK_WORD``.
+   * - 0x018
+     - ``INJ_THR``
+     - RW
+     - 0
+     - 15:0 ``RAND_THR``.
+   * - 0x01C
+     - ``INJ_COUNT``
+     - RO
+     - 0
+     - 31:0 bits flipped by the injector since the datapath reset, wrapping.
+   * - 0x020
+     - ``SD_THR``
+     - RW
+     - 0x00418937
+     - Signal degrade threshold T, a BER of T / 2^32 (1.0e-3 at reset).
+       It drives ``csr_pm_sd_thr`` of the monitoring section.
+   * - 0x024
+     - ``SF_THR``
+     - RW
+     - 0x00C49BA5
+     - Signal fail threshold in the same format (3.0e-3 at reset).
+   * - 0x040 to 0x07C
+     - ``INJ_MASK0`` to ``INJ_MASK15``
+     - RW
+     - 0
+     - ``INJ_MASKn`` holds bits 511-32n down to 480-32n of the injector mask, so bit 31 of ``INJ_MASK0`` is the first bit sent.
+   * - 0x080
+     - ``STATUS``
+     - RO
+     - live
+     - 0 ``OOF``. 1 ``LOF``. 2 ``OOM``. 3 ``SD``. 4 ``SF``. 5 ``TX_UNDERRUN`` (the framer's flag, set since the datapath reset). 6 ``FLIP_OOB`` (likewise). 8 ``MODE_TX``, the active transmit mode. 9 ``MODE_RX``, the active receive mode. 10 ``PENDING``, a committed change not yet switched by the transmitter.
+   * - 0x084
+     - ``TX_DISCARD``
+     - RO
+     - 0
+     - 15:0 client words discarded for realignment since the datapath reset, saturating.
+   * - 0x088
+     - ``RS_CORR``
+     - RO
+     - 0
+     - 31:0 RS codewords corrected since the datapath reset, wrapping.
+   * - 0x08C
+     - ``RS_UNCORR``
+     - RO
+     - 0
+     - 31:0 RS codewords uncorrectable since the datapath reset, wrapping.
+   * - 0x090
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Sticky event bits, listed in the interrupt table below.
+   * - 0x094
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - One enable per ``INT_STATUS`` bit, in the same position.
+   * - 0x100 to 0x11C
+     - ``PM_ONES`` to ``PM_RS_ROWS``
+     - RO
+     - 0
+     - The eight ``pm_lat_*`` counters latched at the last PM tick, in the order of the monitoring section.
+
+Interrupts
+~~~~~~~~~~
+
+Each ``INT_STATUS`` bit is set by its event and stays set until software writes 1 to it. ``irq`` is high in the cycle after any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, and low in the cycle after there is none. An event in the same cycle as a write of 1 to its bit wins, so the bit stays set. Events are taken only while neither reset is held (see the reset rules).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``OOF``
+     - ``STATUS.OOF`` going from 0 to 1.
+   * - 1
+     - ``LOF``
+     - ``STATUS.LOF`` going from 0 to 1.
+   * - 2
+     - ``OOM``
+     - ``STATUS.OOM`` going from 0 to 1.
+   * - 3
+     - ``UNCORR``
+     - A decoded super-FEC block that stays uncorrectable or was cut (``itr_blk_done`` with ``itr_blk_decoded`` and ``itr_blk_uncorr`` high).
+   * - 4
+     - ``SD``
+     - ``STATUS.SD`` going from 0 to 1.
+   * - 5
+     - ``SF``
+     - ``STATUS.SF`` going from 0 to 1.
+   * - 6
+     - ``TX_UNDERRUN``
+     - Every transmit info slot that passes without a client transfer.
+   * - 7
+     - ``TX_DISCARD``
+     - Every change of ``TX_DISCARD``.
+   * - 8
+     - ``FLIP_OOB``
+     - ``STATUS.FLIP_OOB`` going from 0 to 1.
+   * - 9
+     - ``MODE_TX``
+     - Every change of ``STATUS.MODE_TX``.
+   * - 10
+     - ``MODE_RX``
+     - Every change of ``STATUS.MODE_RX``.
+   * - 11
+     - ``RS_UNCORR``
+     - Every change of ``RS_UNCORR``.
+   * - 12
+     - ``PM_TICK``
+     - Every ``pm_lat_valid``, when the counters of the interval that ``pm_tick`` closed are in place.
+
+Note that ``STATUS.FLIP_OOB`` stays high until the next datapath reset, so bit 8 is set once per datapath reset. Every other source can set its bit again after software clears it.
+
+Loopbacks
+~~~~~~~~~
+
+``LOOP_CTRL.LINE`` feeds the transmit line words into the receive path in the cycle they leave, with ``tx_line_valid`` as their valid, so the receive side runs on the transmit schedule. ``tx_line_valid`` and ``tx_line_data`` are still driven as usual and ``rx_line_valid`` and ``rx_line_data`` are ignored.
+
+``LOOP_CTRL.CLIENT`` feeds the corrected receive words, with their frame-start flag, into the transmit client input through a FIFO of 512 words. ``m_axis_*`` is still driven as usual, ``s_axis_tready`` is low and ``s_axis_*`` is ignored. The framer takes the looped words on its own schedule, and its frame-start rule realigns them within one frame. The receive and transmit sides run at one rate, so the FIFO fill stays within one frame of words plus the gearbox jitter. A word that finds the FIFO full is dropped. Clearing ``CLIENT`` empties the FIFO.
+
+Both loopbacks take effect with the register write and can be set together.
+
+Resets
+~~~~~~
+
+``rst_n`` resets the datapath and ``presetn`` the register side. Each request goes through a two-flop synchronizer, and the reset behind it is asserted one cycle after the synchronized request. The register side holds what it samples from the datapath, and the datapath holds the controls it takes from the registers, from the synchronized request until two cycles after the release. The datapath reset is therefore released exactly as before, three edges after ``rst_n`` rises, but it is asserted three edges after ``rst_n`` falls instead of at once.
+
+We count clock edges from the first rising edge after the reset input changes, and cycle n is the cycle that follows edge n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Effect
+   * - 0 and 1 after ``rst_n`` falls
+     - The line and client ports still work.
+   * - 2 after ``rst_n`` falls
+     - ``s_axis_tready``, ``tx_line_valid`` and ``m_axis_tvalid`` are low, and ``rx_line_valid`` and ``tx_line_req`` are ignored, until the release. The register side stops sampling the datapath.
+   * - 3 after ``rst_n`` falls
+     - The datapath is in reset.
+   * - 3 after ``rst_n`` rises
+     - The datapath is out of reset and its ports work again. A line word or request in this cycle is taken.
+   * - 5 after ``rst_n`` rises
+     - The register side samples the datapath again.
+   * - 2 after ``presetn`` falls
+     - ``pready`` is low until the release, and the datapath stops taking the register controls.
+   * - 3 after ``presetn`` falls
+     - The register side is in reset.
+   * - 3 after ``presetn`` rises
+     - The register side is out of reset and ``pready`` is high. A transfer whose access phase started earlier completes in this cycle.
+   * - 5 after ``presetn`` rises
+     - The datapath takes the register controls again.
+
+A register reset alone returns every register to its reset value, except ``FEC_CTRL.BYPASS``, which is kept like the active mode and bypass. Traffic continues, with the old controls up to cycle 5 and the reset values from then on (for example, the injector stops). A datapath reset alone keeps every register. From cycle 2 after ``rst_n`` falls to cycle 4 after it rises, the register side does not sample the datapath. ``STATUS`` then keeps its last values, no event is taken, and a commit is refused with ``pslverr``. The counter registers are read straight from the datapath, so they show its reset values while it is in reset. When sampling resumes, the status is compared with the values from before the reset, so a datapath reset taken in frame sets ``INT_STATUS.OOF`` and ``OOM``. The samples start from the datapath's own reset values after both resets, so power-up sets no bit.
+
+The active transmit and receive modes, the active bypass and ``FEC_CTRL.BYPASS`` are cleared only when ``rst_n`` and ``presetn`` are low at the same time. That reset is asserted at once and released three cycles after the first of the two inputs rises. The two sequences above also start from reset then, so at power-up both resets must be held low together for at least three clocks.
+
+Mode control
+------------
+
+The FEC mode and bypass controls are driven by the register file from ``FEC_CTRL`` and ``FEC_CMD``, and their status is shown in ``STATUS``, ``RS_CORR`` and ``RS_UNCORR``. The signals below are internal to ``cgf_term_top``. A commit reaches ``cfg_fec_commit`` in the cycle after its access cycle, with the committed ``MODE`` and ``LEAD`` on ``cfg_fec_mode`` and ``cfg_fec_lead``, and ``cfg_fec_bypass`` follows ``FEC_CTRL.BYPASS`` from the cycle after the access cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cfg_fec_mode``
+     - in
+     - 1
+     - Mode of a change request, 0 super-FEC, 1 RS. Sampled with ``cfg_fec_commit``.
+   * - ``cfg_fec_lead``
+     - in
+     - 6
+     - Lead L of a change request in blocks, 32 to 62. Sampled with ``cfg_fec_commit``.
+   * - ``cfg_fec_commit``
+     - in
+     - 1
+     - One-cycle pulse that requests a change.
+   * - ``cfg_fec_bypass``
+     - in
+     - 1
+     - Decoder bypass, sampled at every receive block start.
+   * - ``sts_fec_mode_tx``
+     - out
+     - 1
+     - Mode of the block the transmitter is sending.
+   * - ``sts_fec_mode_rx``
+     - out
+     - 1
+     - Mode of the block the receiver is taking in.
+   * - ``sts_fec_pending``
+     - out
+     - 1
+     - A change request is taken and its switch block has not started yet.
+   * - ``sts_rs_corrected``
+     - out
+     - 32
+     - RS codewords corrected (1 to 8 symbol errors), wrapping.
+   * - ``sts_rs_uncorrectable``
+     - out
+     - 32
+     - RS codewords uncorrectable, including 16 for each of the 18 frame rows after a change to RS, wrapping.
+
+The transmit block start is the cycle of the ``tx_line_req`` for line word 0 of a frame with MFAS[2:0] = 0. A commit in cycle c is ignored when ``sts_fec_pending`` is high in cycle c, or when ``cfg_fec_lead`` is below 32 or is 63. Otherwise ``sts_fec_pending`` is high from cycle c+1, and the first transmit block start in cycle c+1 or later takes the request. That block carries the requested mode with d = L in byte 13 of info word 0 of all its frames, and each following block carries d one lower, down to 1. The next block is the switch block. Its block start sets ``sts_fec_mode_tx`` to the new mode and clears ``sts_fec_pending`` in the next cycle. From the switch block on, every frame carries the active mode with d = 63. A commit whose mode is the active one goes through the same steps and changes nothing at the switch block.
+
+The FEC lanes of frame row k of a transmitted block (k = 0 to 31) are filled by the block's mode and the mode of the block before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Block before
+     - Frame rows 0 to 17
+     - Frame rows 18 to 31
+   * - super-FEC
+     - super-FEC
+     - Previous block's parity stream
+     - Own parity stream
+   * - super-FEC
+     - RS, or none after reset
+     - Zeros
+     - Own parity stream
+   * - RS
+     - super-FEC
+     - Previous block's parity stream
+     - RS parity of the frame row
+   * - RS
+     - RS, or none after reset
+     - RS parity of the frame row
+     - RS parity of the frame row
+
+The encoder computes the super-FEC parity of every block in both modes, and the framer reads the parity ring exactly as in super-FEC mode, so ``CGF_D_TX`` and the ring timing do not depend on the mode. RS parity lanes are the 16 parity symbols of the frame row's codewords, FEC lane j holding symbol 239+j of codeword b in its byte b.
+
+The receive block start is the ``rxa_info_valid`` cycle of info word 0 of a block (``rxa_info_index`` 0) at the aligner output, ``CGF_RXA_LAT`` cycles after the line word that holds it. The receiver reads byte 13 of each info word 0 of a frame (index 0, 239, 478 and so on to 1673) that has ``rxa_info_sync`` high, and votes when the word with index 1673 arrives. Bytes of frames that are out of frame or out of multiframe do not count. When at least 5 of the block's 8 bytes are equal, with bits 7:6 of 0 or 1 and bits 5:0 from 1 to 62, the switch is scheduled d receive block starts later and replaces any earlier schedule. At that block start the mode changes, and ``sts_fec_mode_rx`` shows it in the next cycle. ``cfg_fec_bypass`` is sampled at every receive block start, and the block that starts then is decoded with that bypass setting. The mode and bypass of a block apply to every one of its info words on ``m_axis``.
+
+In RS mode the words of a block leave at ``CGF_D_RX`` like in super-FEC mode, with the RS corrections of their frame rows XORed in. ``m_axis_tuser[1]`` is set for a word of an RS block when one of its lanes is in a frame row that is not RS decoded (frame rows 0 to 17 of the first RS block after super-FEC, a frame row with a lane out of frame or out of multiframe, or a word whose block record was lost) or holds an uncorrectable codeword. In bypass no correction is applied in either mode, and ``m_axis_tuser[1]`` and the counters are as without bypass. The counts of a frame row are added before the first word of that frame row leaves on ``m_axis``.
+
+The active modes and bypass sit in flops that are reset only when both resets are asserted together. Either reset alone keeps them. A datapath reset drops a pending request and a scheduled switch.
+
+Monitoring (cgf_pm)
+-------------------
+
+``cgf_pm`` counts what the decoders corrected and latches the counts of each PM interval, which ends at every ``pm_tick``. It sits on ``clk`` and is reset by the datapath reset. The register file reads the latched values and the SD and SF states, and drives the two thresholds.
+
+A super-FEC block is counted once its last code bit has been compared, 1,156 cycles after its info word 1911 leaves on ``m_axis``. We count a flip of a received 1 as a corrected one and a flip of a received 0 as a corrected zero, over every code bit of the block (information, row parity and column parity). Only decoded blocks are counted. A decoded block that stays uncorrectable or was cut is counted as decoded and as uncorrectable, and its flips count like any others, because they are applied to the output. In RS mode every RS-decoded frame row adds its corrected bits, split the same way, its corrected symbols and its corrected and uncorrectable codewords.
+
+.. list-table:: Ports towards the top and the register file
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``pm_tick``
+     - in
+     - 1
+     - Top-level input. A one-cycle pulse ends the PM interval. Pulses must be at least 4 cycles apart, and a pulse while the datapath is in reset is ignored.
+   * - ``csr_pm_sd_thr``
+     - in
+     - 32
+     - SD threshold T, a BER of T / 2^32. Reset value of ``SD_THR`` 0x00418937 (1.0e-3).
+   * - ``csr_pm_sf_thr``
+     - in
+     - 32
+     - SF threshold, same format. Reset value of ``SF_THR`` 0x00C49BA5 (3.0e-3).
+   * - ``pm_lat_valid``
+     - out
+     - 1
+     - One-cycle pulse two cycles after ``pm_tick``. The latched counters and ``pm_sd`` and ``pm_sf`` all hold the results of the interval that the tick closed.
+   * - ``pm_lat_ones``
+     - out
+     - 32
+     - Corrected ones.
+   * - ``pm_lat_zeros``
+     - out
+     - 32
+     - Corrected zeros.
+   * - ``pm_lat_blocks``
+     - out
+     - 32
+     - Decoded super-FEC blocks.
+   * - ``pm_lat_uncorr``
+     - out
+     - 32
+     - Decoded super-FEC blocks that stayed uncorrectable or were cut.
+   * - ``pm_lat_rs_symbols``
+     - out
+     - 32
+     - Corrected RS symbols.
+   * - ``pm_lat_rs_corr``
+     - out
+     - 32
+     - RS codewords with 1 to 8 corrected symbols.
+   * - ``pm_lat_rs_uncorr``
+     - out
+     - 32
+     - Uncorrectable RS codewords.
+   * - ``pm_lat_rs_rows``
+     - out
+     - 32
+     - RS-decoded frame rows (16 codewords each).
+   * - ``pm_sd``
+     - out
+     - 1
+     - Signal degrade state.
+   * - ``pm_sf``
+     - out
+     - 1
+     - Signal fail state.
+
+Every latched counter saturates at 2^32 - 1 within an interval and starts again from zero in the next one. The register file maps them to ``PM_ONES`` (0x100), ``PM_ZEROS`` (0x104), ``PM_BLOCKS`` (0x108), ``PM_UNCORR`` (0x10C), ``PM_RS_SYMBOLS`` (0x110), ``PM_RS_CORR`` (0x114), ``PM_RS_UNCORR`` (0x118) and ``PM_RS_ROWS`` (0x11C). After a datapath reset the latched counters are zero and SD and SF are clear.
+
+Tick rule
+~~~~~~~~~
+
+An event is the cycle in which a block result (``pm_blk_valid``, see "Buffer to monitoring") or an RS record (``rs_pm_valid``) reaches ``cgf_pm``. An event in the cycle of ``pm_tick`` belongs to the interval that the tick closes. The counters visible on ``pm_lat_*`` change in the cycle after the tick, and an event in that cycle is the first one of the new interval.
+
+SD and SF
+~~~~~~~~~
+
+At every tick we estimate the pre-FEC BER of the interval as C / W, where C is the corrected ones plus zeros and W the received code bits: 1,039,214 for each decoded block and 32,640 for each RS-decoded frame row. To avoid a divider, an interval is over a threshold T when 2^32 x C >= T x W, computed exactly in 72 bits (C and W do not saturate at 32 bits for this purpose). An interval with no decoded block and no RS frame row changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Declared
+     - Cleared
+   * - SD
+     - At the end of an interval over ``csr_pm_sd_thr``.
+     - At the end of the third interval in a row that is not over it.
+   * - SF
+     - At the end of an interval over ``csr_pm_sf_thr``.
+     - At the end of the third interval in a row that is not over it.
+
+For example, with SD at 1.0e-3 an interval of 100 decoded blocks (W = 103,921,400) declares SD when it has 103,922 or more corrected bits. A threshold of 0 declares on every interval with a decoded block or RS frame row.
+
+RS inputs
+~~~~~~~~~
+
+``cgf_rs`` is to give one record per RS-decoded frame row. The terminal top ties these inputs low for now, so RS mode adds nothing to the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``rs_pm_valid``
+     - 1
+     - Record of one frame row, at most one per cycle.
+   * - ``rs_pm_ones``
+     - 11
+     - Corrected bits that were received as 1.
+   * - ``rs_pm_zeros``
+     - 11
+     - Corrected bits that were received as 0.
+   * - ``rs_pm_symbols``
+     - 8
+     - Corrected symbols, 0 to 128.
+   * - ``rs_pm_corr``
+     - 5
+     - Codewords with 1 to 8 corrected symbols.
+   * - ``rs_pm_uncorr``
+     - 5
+     - Uncorrectable codewords.
 
 Internal streams
 ----------------
@@ -265,6 +759,15 @@ Aligner to buffer and syndrome generator (``cgf_rxa``)
    * - ``rxa_par_last``
      - 1
      - This parity word is word 117, so its line word is the owning block's last input word.
+   * - ``rxa_info_rs``
+     - 1
+     - With ``rxa_info_valid``, the word's block is in RS mode (see "Mode control").
+   * - ``rxa_info_prev_rs``
+     - 1
+     - With ``rxa_info_valid``, the block before the word's block was in RS mode. It is high for the first block after a datapath reset.
+   * - ``rxa_info_bypass``
+     - 1
+     - With ``rxa_info_valid``, the word's block is decoded in bypass.
 
 The aligner joins each line word with the previous one and looks for FAS at 512 shifts. Shift o means that the frame starts o bits before the first bit of the current line word, so shift 0 is a frame that starts on a word boundary. The aligned word at shift o is bits 511+o down to o of the 1024-bit pair {previous word, current word}, and a frame found at shift o has its frame word 0 in the current line word. The first line word after reset has no previous word, so only shift 0 can match in it.
 
@@ -461,6 +964,8 @@ The schedule depends only on the handoff strobes, never on the errors. Let B be 
      - C+g-60
    * - Half-pass h = 1 to 13 (odd h is column pass (h+1)/2, even h is row pass h/2+1), group g issued
      - C+40+88(h-1)+g
+   * - Column-pass group issued in cycle t announced on ``itr_pre_*``
+     - t-3
    * - Result of the group issued in cycle t on ``itr_res_*``
      - t+12
    * - Veto for that result sampled on ``rvt_veto``
@@ -490,13 +995,13 @@ The buffer writes every info word into a ring of 5,736 words when its ``rxa_info
      - One info word, ``CGF_D_RX`` - ``CGF_RXA_LAT`` cycles after its ``rxa_first``.
    * - ``buf_out_data``
      - 512
-     - The word, with its block's flips XORed in when that block was decoded.
+     - The word, with its block's flips XORed in when that block was decoded. In RS mode, the RS corrections of its frame rows instead. In bypass, the word as received.
    * - ``buf_out_sof``
      - 1
      - ``rxa_info_sof`` of the word.
    * - ``buf_out_err``
      - 1
-     - The word was not corrected: its block was not started, not decoded, cut, or reported uncorrectable.
+     - The word was not corrected: its block was not started, not decoded, cut, or reported uncorrectable. In RS mode, one of its lanes is in a frame row that is not RS decoded or holds an uncorrectable codeword.
    * - ``buf_out_oof``
      - 1
      - ``rxa_info_sync`` of the word was low.
@@ -505,11 +1010,112 @@ The sideband outputs are low while ``buf_out_valid`` is low. Info word i of a bl
 
 ``buf_rd_start`` pulses 7 cycles before ``buf_out_valid`` of every word with index 0 and ``rxa_info_sync`` high, with that word's slot on ``buf_rd_slot``.
 
+The RS records from ``cgf_rs`` are stored by slot and frame row (96 records of 2,049 bits in one 1R1W RAM), and every record is marked fresh when it is written. A record must arrive before the readout reaches its frame row, which the decode latency of ``cgf_rs`` gives with thousands of cycles to spare. The readout fetches the record of each frame row when it reaches the row's first word and clears the fresh mark, so a record that was not written again since the row's previous use reads as not decoded. Info word i has its first lane in frame row 4i div 239 of the block. A word takes a value for byte b of its lane j when an entry of codeword b in the record of the lane's frame row names the lane's position in that row. The mode and bypass of a block are those of the newest word written to its slot when its word 0 is read, which is a word of the same block because the read trails the write by 1,912 to 3,824 words.
+
 A run is a sequence of words written one after the other in the same slot, each with an index one above the word before. A word with index 0 always begins a run. At ``itr_blk_start`` the buffer records the run that holds the newest word written to that slot, so the start must come after the ``rxa_info_valid`` of the block's word 1911 (the same cycle is allowed) and before any word of the next block of that slot arrives. A later ``itr_blk_done`` for the slot sets the result of that record. A word of the recorded run is corrected when the result has ``itr_blk_decoded`` high and has ``buf_out_err`` low when ``itr_blk_uncorr`` is also low. The record is dropped after its run's word 1911 has been read out, and ``itr_blk_done`` without a record is ignored. The result is sampled for each word 2 cycles before its ``buf_out_valid``. The scheduler reports a cut one cycle after ``buf_rd_start``, which leaves 4 cycles to spare.
 
-Flip groups 2P and 2P+1 of one half-pass and slot must follow each other in the sequence of groups, the even one first, at most one group per cycle. The pair is XORed into tile row P (row pass) or tile column P (column pass) of the slot's bitmap, or written outright in row pass 1, so a bitmap never depends on what an earlier block left. The even group is held for as long as its partner takes, which covers the split of row pass 1 after group 60. Each slot's bitmap has 32 banks of 32 words of 1024 bits. Tile (I,J) sits in bank (I+J) mod 32, word I, and bit 32y+x of the word is row 32I+y, column 32J+x. Parity positions are stored like any other, but the received parity store for counting corrected parity bits is not built yet.
+Flip groups 2P and 2P+1 of one half-pass and slot must follow each other in the sequence of groups, the even one first, at most one group per cycle. The pair is XORed into tile row P (row pass) or tile column P (column pass) of the slot's bitmap, or written outright in row pass 1, so a bitmap never depends on what an earlier block left. The even group is held for as long as its partner takes, which covers the split of row pass 1 after group 60. Each slot's bitmap has 32 banks of 32 words of 1024 bits. Tile (I,J) sits in bank (I+J) mod 32, word I, and bit 32y+x of the word is row 32I+y, column 32J+x. Parity positions are stored like any other, and the buffer keeps the received parity of each slot so that corrected parity bits can be counted (see the next section).
 
 ``rst_n`` clears the pointers, the pacing ring and the block records, and the words in flight are lost. The bitmaps keep their contents until the next row pass 1 of each slot overwrites them. An ``rxa_first`` in the first cycle after reset is output normally.
+
+Buffer to monitoring (``cgf_buf`` to ``cgf_pm``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer pairs every received code bit of a block with its flip and hands the pairs to ``cgf_pm`` in three streams. Info words are paired at the readout. Row parity is paired when the readout fetches a row, because the fetched row holds the 30 parity columns 993 to 1022. Column parity is paired once the readout has passed the block's info word 1911, by fetching the parity rows 986 to 1015 from the bitmap again. The received parity comes from a store of the ``rxa_par_*`` words (0 to 117) of each slot, written as they arrive whatever their sync flag.
+
+For every slot, ``cgf_pm`` sums popcount(data & mask) as corrected ones and popcount(~data & mask) as corrected zeros over all three streams from a ``buf_pm_start`` to the slot's ``buf_pm_done``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``buf_pm_start``
+     - 1
+     - The readout of a word with index 0 starts, 7 cycles before its ``buf_out_valid``. The slot's sums are cleared.
+   * - ``buf_pm_start_slot``
+     - 2
+     - Slot of that word.
+   * - ``buf_pm_info_valid``
+     - 1
+     - One cycle before ``buf_out_valid`` of every word with a slot of 0 to 2.
+   * - ``buf_pm_info_slot``
+     - 2
+     - Slot of the word.
+   * - ``buf_pm_info_data``
+     - 512
+     - The word as received, before any flip.
+   * - ``buf_pm_info_mask``
+     - 512
+     - The bitmap of the word's slot at the word's bits, whatever the block's status.
+   * - ``buf_pm_rpar_valid``
+     - 1
+     - Row parity of one row, once per row a run reads (rows 0 to 985, in order), three cycles before ``buf_out_valid`` of the word that first needs the row.
+   * - ``buf_pm_rpar_slot``
+     - 2
+     - Slot of the row.
+   * - ``buf_pm_rpar_data``
+     - 32
+     - Bit j is the received parity bit of column 993+j (stream bit 30r+j). Bits 31:30 are zero.
+   * - ``buf_pm_rpar_mask``
+     - 32
+     - Bit j is the bitmap at (r, 993+j). Bits 31:30 are zero.
+   * - ``buf_pm_cpar_valid``
+     - 1
+     - Column parity of 32 columns of one parity row. A block has 960 of them, for tile column J = 0 to 31 and, within each J, parity row p = 0 to 29.
+   * - ``buf_pm_cpar_slot``
+     - 2
+     - Slot of the block.
+   * - ``buf_pm_cpar_data``
+     - 32
+     - Bit x is the received bit at (986+p, 32J+x), stream bit 29,580 + 30(32J+x) + p.
+   * - ``buf_pm_cpar_mask``
+     - 32
+     - Bit x is the bitmap at (986+p, 32J+x). Column 1023 is padding and its flip is zero.
+   * - ``buf_pm_done``
+     - 1
+     - The block's last compare has been sent.
+   * - ``buf_pm_done_slot``
+     - 2
+     - Slot of the block.
+   * - ``buf_pm_done_decoded``
+     - 1
+     - The block's flips were applied to its word 1911. Never for a block in RS mode.
+   * - ``buf_pm_done_uncorr``
+     - 1
+     - Word 1911 left with ``buf_out_err`` high.
+
+Column parity is counted only for a run whose word 1911 is read with a block record of its slot, and the count takes 32 x 36 = 1,152 cycles. It needs one bitmap fetch per compare, and a fetch waits for any cycle in which the readout fetches a row of the same slot or that slot's bitmap is read or written for an update. Neither happens inside the gearbox envelope, because the next block of the slot starts its row pass 1 more than 2,000 cycles after the count ends (see the specification's "Monitoring" section). ``buf_pm_done`` then comes 1,152 cycles after ``buf_out_valid`` of word 1911, and the block result 1,156 cycles after it (measured on every block by ``make test-top``, tests ``pm-random`` and ``pm-mask``).
+
+``cgf_pm`` requires a slot's ``buf_pm_start`` to come at least 3 cycles after that slot's ``buf_pm_done``, and a slot's last ``buf_pm_info_valid`` to come at least 2 cycles before its ``buf_pm_done``. The buffer meets both by more than a thousand cycles.
+
+Exactly 4 cycles after each ``buf_pm_done``, ``cgf_pm`` holds the block's result for one cycle. Testbenches read it through these hierarchical names inside ``cgf_pm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Description
+   * - ``pm_blk_valid_q``
+     - 1
+     - A block result.
+   * - ``pm_blk_slot_q``
+     - 2
+     - Slot of the block.
+   * - ``pm_blk_ones_q``
+     - 21
+     - Corrected ones over every code bit of the block.
+   * - ``pm_blk_zeros_q``
+     - 21
+     - Corrected zeros likewise.
+   * - ``pm_blk_decoded_q``
+     - 1
+     - ``buf_pm_done_decoded`` of the block. Only such a block is counted.
+   * - ``pm_blk_uncorr_q``
+     - 1
+     - ``buf_pm_done_uncorr`` of the block.
 
 Scheduler and reverting (``cgf_itr``, ``cgf_rvt``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,6 +1139,18 @@ Scheduler and reverting (``cgf_itr``, ``cgf_rvt``)
      - in
      - 16
      - Lane k's own flips are withheld. Sampled two cycles after the result cycle.
+   * - ``itr_pre_valid``
+     - out
+     - 1
+     - A column-pass group will be issued exactly 3 cycles later.
+   * - ``itr_pre_pass``
+     - out
+     - 3
+     - Iteration of that group, 1 to 7.
+   * - ``itr_pre_group``
+     - out
+     - 6
+     - Group g of that column pass.
    * - ``itr_res_valid``
      - out
      - 1
@@ -564,10 +1182,18 @@ Scheduler and reverting (``cgf_itr``, ``cgf_rvt``)
 
 An undo is a flip like any other. Its syndrome is added to SC[c] before the solver sees the column, its position goes into the flip matrix and the row accumulator, and it is applied whether or not the lane is vetoed. A veto withholds only the lane's new flips, so SC[c] then keeps the syndrome the solver saw. The idle lanes (rows 1016 to 1023 and column 1023) always report success with no errors. With ``rvt_undo_valid`` and ``rvt_veto`` tied low the scheduler runs plain iterative decoding.
 
+Every column-pass group is announced on ``itr_pre_*``, and only those. A cut in the three cycles between the announcement and the issue drops the group, and the undos that ``cgf_rvt`` prepared for it are then ignored.
+
+``cgf_rvt`` works only from these streams, so the decode schedule does not depend on it. It keeps four row vectors of 1024 bits in flops: the rows zero at load, the revert marks, the clean snapshot of the running column pass, and the next snapshot, which the running row pass builds as the complement of its failures OR its marks. Row pass 1 sets zero[r] for every row that succeeds with no error, which is exactly a row whose loaded syndrome is zero. A row-pass result sets the marks of its 16 rows to the failures on rows of the snapshot, from row pass 2 on, and the first group of every row pass clears all other marks. The announcement of group 0 of a column pass copies the next snapshot into the snapshot. ``itr_blk_done`` and row pass 1 clear the marks and the snapshot, so a cut block leaves nothing behind.
+
+The tentative flips of a column pass are kept in a 1R1W store (``cgf_ram_1r1w``) of 128 words of 528 bits, one word per group and pass parity (address {pass[0], g}). Entry e of lane k sits in bits 11(3k+e)+10:11(3k+e) as a valid bit above the 10-bit row, and entry e is the solver's error e. The cycle after each column-pass result the group's word is written, an entry being valid when its row is in the snapshot and its lane is not vetoed. Column pass 7 writes nothing. The announcement of a group of column pass 2 to 7 reads the word of the previous pass, and the entries whose rows are marked leave as ``rvt_undo_*`` in the issue cycle. The read and the write of one cycle always differ in pass parity, so they never meet on one word. In every column pass a lane whose result touches a row with zero[r] set is vetoed.
+
+In the terminal top the flip matrix reaches ``cgf_buf`` through the bounds check of ``cgf_rvt`` (``rvt_flip_map``, combinational, same cycle as ``itr_flip_map``). A bit is kept when its position is in the array: rows 0 to 1015, columns 0 to 1022 and not row 0 with column 0 to 153. Any other set bit is dropped and sets ``sts_flip_oob`` two cycles later.
+
 Framer to encoder (``cgf_txf``, ``cgf_enc``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The framer passes every info slot to the encoder, the client word or zeros, with FAS and MFAS already in place. The encoder keeps the parity ring, two blocks of 128 words, and the framer reads it through a read port with a fixed read latency of one cycle. Another parity source (the RS encoder) can sit behind the same port.
+The framer passes every info slot to the encoder, the client word or zeros, with FAS, MFAS and the announcement already in place. The encoder keeps the parity ring, two blocks of 128 words, and the framer reads it through a read port with a fixed read latency of one cycle. The RS encoder sits behind a second port with the same timing, ``txf_rs_rd`` and ``txf_rs_fec``, which the framer drives for every parity word, and the framer takes ``rs_enc_data`` in the cycle after it. The ring is read in both modes as it is in super-FEC mode, and the framer uses its word or the RS word by the table in "Mode control".
 
 .. list-table::
    :header-rows: 1
@@ -602,8 +1228,95 @@ The framer passes every info slot to the encoder, the client word or zeros, with
    * - ``enc_par_data``
      - 512
      - The word read, in the cycle after ``txf_par_rd``.
+   * - ``txf_rs_rd``
+     - 1
+     - Read of one RS parity word, in the cycle after the request whose line word holds its first FEC lane, for every parity word.
+   * - ``txf_rs_fec``
+     - 3
+     - Bit 2 is set for an odd frame row, and bits 1:0 give k for FEC lanes 4k to 4k+3 of that frame row.
+   * - ``rs_enc_data``
+     - 512
+     - The RS parity word, in the cycle after ``txf_rs_rd``.
 
 Every index of a block arrives once and in order, at most one word per cycle. Each ring word is written once and then read exactly once before it is written again. The framer does not read the ring for frame rows 0 to 17 of the first block after reset. Row parity word k is written 8 cycles after the info word that completes its last row, and words 57 to 127 from 8 to about 80 cycles after info word 1911. The framer reads them no earlier than 62 and 65 line words after those info words.
+
+RS encoder and decoder (``cgf_rs``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cgf_rs`` holds the RS encoder (``cgf_rs_enc``) and the RS decoder (``cgf_rs_dec``). Both run in every mode, and the top decides whether their results are used. The encoder takes the same info words as ``cgf_enc`` and has a read port with the parity ring's timing. In the top its read inputs are driven by the framer's ``txf_rs_rd`` and ``txf_rs_fec``.
+
+.. list-table:: Encoder
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``txf_info_valid``, ``txf_info_data``, ``txf_info_index``
+     - in
+     - 1, 512, 11
+     - As on the framer to encoder stream. Every index of a frame arrives once and in order.
+   * - ``txf_par_rd``
+     - in
+     - 1
+     - Read of one FEC word, in the cycle after the request whose line word holds its first FEC lane.
+   * - ``txf_par_fec``
+     - in
+     - 3
+     - Bit 2 is set for an odd frame row (1 or 3 of the frame), bits 1:0 give the FEC word q (FEC lanes 4q to 4q+3). These are bits 2:0 of the parity ring index of the same line position.
+   * - ``rs_enc_data``
+     - out
+     - 512
+     - The FEC word read, in the cycle after ``txf_par_rd``, lane order as on the line.
+
+A frame row's parity can be read from the cycle of the info word that holds its lane 238 (the read then returns the parity being written) until the first info word of the frame row two rows later. The normal framer timing reads FEC word 0 of frame rows 0, 1 and 2 in exactly the cycle of that info word, so the encoder latency ``CGF_D_TX`` stays 8 in RS mode. A read of a frame row whose info words did not all arrive since the last one of the frame row two earlier returns unspecified data.
+
+The decoder takes the aligner streams exactly as ``cgf_syn`` does (``rxa_info_valid``, ``_data``, ``_index``, ``_slot``, ``_sync`` and ``rxa_par_valid``, ``_data``, ``_index``, ``_slot``, ``_sync``). Parity word k of a block in slot s is FEC word k mod 4 of frame row 18 + k div 4 of that block for k < 56, and of frame row k div 4 - 14 of the next block (slot s + 1 mod 3) for k >= 56. It gives one record for every frame row whose FEC word 3 arrives, exactly 85 cycles after the ``rxa_par_valid`` of that word.
+
+.. list-table:: Decoder record
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``rs_rec_valid``
+     - 1
+     - The record of one frame row. The fields below are valid in this cycle only.
+   * - ``rs_rec_slot``
+     - 2
+     - Slot of the block the frame row belongs to.
+   * - ``rs_rec_frow``
+     - 5
+     - Frame row 0 to 31 within its block.
+   * - ``rs_rec_dec``
+     - 1
+     - The frame row was decoded: all 255 of its lanes arrived in order with the sync flag set since reset. When low, every field below is zero.
+   * - ``rs_rec_uncorr``
+     - 16
+     - Bit b is set when codeword b is uncorrectable. It then has no entries.
+   * - ``rs_rec_ent_valid``
+     - 128
+     - Bit 8b+e marks entry e of codeword b. The valid entries of a codeword come first.
+   * - ``rs_rec_ent_lane``
+     - 1024
+     - Bits 8(8b+e)+7:8(8b+e), lane 0 to 254 of the entry, increasing with e.
+   * - ``rs_rec_ent_value``
+     - 1024
+     - Bits 8(8b+e)+7:8(8b+e), the error value, which is XORed into byte b of that lane.
+   * - ``rs_rec_symbols``
+     - 8
+     - Corrected symbols of the frame row, 0 to 128.
+   * - ``rs_rec_corr_cws``
+     - 5
+     - Codewords with 1 to 8 corrected symbols.
+   * - ``rs_rec_uncorr_cws``
+     - 5
+     - Uncorrectable codewords.
+   * - ``rs_rec_fec_ones``, ``rs_rec_fec_zeros``
+     - 11, 11
+     - Corrected bits in the FEC area (lanes 239 to 254) that were received as one and as zero. The info area bits are counted where the corrections are applied, because only the buffer holds the received info bytes.
+
+For example, a frame row whose codeword 3 has errors at lanes 17 and 240 gives entries 24 and 25 with lanes 17 and 240, ``rs_rec_symbols`` = 2, ``rs_rec_corr_cws`` = 1, and the bits of entry 25 counted in ``rs_rec_fec_ones`` and ``rs_rec_fec_zeros``.
 
 Meeting on one resource
 -----------------------
@@ -633,3 +1346,21 @@ Meeting on one resource
      - The row parity word is written and the column parity word waits one cycle.
    * - Write and read of one parity ring word in one cycle
      - Does not occur, because a word is read at least 50 cycles after it is written and its next write is a block later.
+   * - Write of an RS record and its fetch by the readout in one cycle
+     - Does not occur inside the gearbox envelope, because the readout reaches a frame row about 5,700 cycles after its record is written and the next write of that record comes three blocks later. If it did, the fetch would return the old record and the record would stay marked fresh.
+   * - A mode switch and a bypass change at one receive block start
+     - Both apply to the block that starts there.
+   * - A PM tick in the cycle of a block result (``pm_blk_valid_q``) or an RS record (``rs_pm_valid``)
+     - The event is counted in the interval that the tick closes. An event in the cycle after the tick opens the new interval.
+   * - A column parity fetch and a readout fetch or a bitmap update of the same slot (outside the gearbox envelope only)
+     - The readout fetch or the update goes ahead and the column parity count waits one cycle.
+   * - A read of a slot's received parity store and a write of the next block of that slot
+     - Does not occur. Block b reads its row parity up to its word 1911 and its column parity up to about 1,120 cycles later. Block b+3 writes row parity no earlier than 1,790 cycles after that word and column parity no earlier than 3,160 cycles after it.
+   * - An event and a write of 1 to its ``INT_STATUS`` bit in one cycle
+     - The event wins and the bit stays set, so ``irq`` does not drop.
+   * - A read of a ``PM_*`` register in the cycle of ``pm_tick``
+     - The read returns the counts of the interval before. The counts of the interval that the tick closes are in place when ``INT_STATUS.PM_TICK`` is set.
+   * - A write of ``FEC_CTRL`` while a committed change is being announced (``STATUS.PENDING`` high)
+     - The write changes only the request. The announced change goes on to its switch block unchanged, and a commit made before the switch is accepted on the APB side and ignored by the transmitter.
+   * - A write of a control register while ``presetn`` is being released
+     - The transfer waits with ``pready`` low and completes in the first cycle out of reset, so it is never lost to the reset.

@@ -73,22 +73,22 @@ Two tops share one core. ``cgf_term_top`` has the line ports and AXI4-Stream cli
      - Terminal top
      - built
    * - ``cgf_rvt``
-     - Dynamic reverting, bitmap bounds, uncorrectable flag
-     - not built yet
+     - Dynamic reverting, bitmap bounds
+     - built
    * - ``cgf_rs``
      - G.709 RS(255,239), 16-way interleaved, encode and decode
-     - not built yet
+     - built
    * - ``cgf_pm``
      - Corrected ones and zeros, uncorrectable blocks, BER estimate, SD and SF
-     - not built yet
+     - built
    * - ``cgf_csr``
-     - APB4 registers and interrupts, mode and bypass control, loopbacks
-     - not built yet
+     - APB4 registers and interrupts, mode and bypass control, loopbacks, reset sequencing
+     - built
    * - ``cgf_regen_top``
      - Regenerator top
      - not built yet
 
-The built units are simulated against the numbers on this page by their own tests and by the top-level testbench (``doc/test_plan.rst``). Without ``cgf_rvt`` the built design decodes without reverting.
+The built units are simulated against the numbers on this page by their own tests and by the top-level testbench (``doc/test_plan.rst``). Reverting is always on in the RTL.
 
 Frame and lanes
 ---------------
@@ -289,7 +289,7 @@ Row pass 1 is split. Its hidden part, groups 0 to 60 (rows 0 to 975), runs befor
 Half-pass semantics
 -------------------
 
-A half-pass is defined on the whole pass, so the C model can match the RTL bit for bit without modelling cycles. Components of one dimension never interact within a half-pass. The decoder state is the row syndromes SR[0..1015], the column syndromes SC[0..1022], the flip bitmap and the reverting state.
+A half-pass is defined on the whole pass, so the C model can match the RTL bit for bit without modelling cycles. Components of one dimension never interact within a half-pass. The decoder state is the row syndromes SR[0..1015], the column syndromes SC[0..1022], the flip bitmap and the reverting state. Part of the reverting state is the load vector zero[0..1015], where zero[r] is set when row r's syndrome, as its handoff loads it, is zero. Row pass 1 decodes from exactly these values, so zero[r] can be captured as row pass 1 issues row r.
 
 Row pass k (k = 1 to 7):
 
@@ -302,20 +302,88 @@ Column pass k (k = 1 to 7):
 
 1. At the start of the pass the clean snapshot is taken: clean[r] is true when SR[r] = 0 or row r is marked for revert.
 2. If k >= 2, before column c is decoded its record from column pass k-1 is read, and every tentative flip in it whose row is marked is undone. The undo changes SC[c] at once and the row through the accumulators, and it flips the bitmap bit back.
-3. Column c is then decoded from SC[c] as restored. On success SC[c] is set to zero and the flips (1015 - d, c) are applied. A flip on a row with clean[r] true is tentative and goes into the column's record for the next column pass. Flips on other rows are firm.
-4. In column pass 7, a column whose correction would touch a clean row is not corrected at all, because no later row pass could confirm it.
-5. At the end of the pass the accumulators are XORed into SR.
+3. Column c is then decoded from SC[c] as restored. If the decode succeeds and one of its rows 1015 - d has zero[r] set, the column is vetoed. None of its flips are applied and SC[c] keeps the syndrome the solver saw, while the undos of step 2 stay applied.
+4. Otherwise, on success SC[c] is set to zero and the flips (1015 - d, c) are applied. A flip on a row with clean[r] true is tentative and goes into the column's record for the next column pass. Flips on other rows are firm.
+5. Column passes 1 to 6 write the record of every column, an empty record included. A column with SC[c] = 0, a failed decode, a veto or no flip on a clean row gets an empty record, so column pass k+1 reads only what column pass k wrote.
+6. At the end of the pass the accumulators are XORed into SR.
+
+Column pass 7 follows the same steps. Its undos and corrections are applied like those of any other pass, and it writes no record because nothing reads it.
 
 After column pass 7 the block is uncorrectable if any SR or SC is nonzero. The flips made so far stay applied, and the block's words are flagged.
 
 Dynamic reverting
 ~~~~~~~~~~~~~~~~~
 
-The rules above are the dynamic reverting of the super-FEC. A column pass correction that lands on a row that was clean is only trusted if the next row pass can account for it. In row pass k+1, a row that was clean at the start of column pass k and now has a nonzero syndrome is decoded as usual. If it succeeds, its tentative flips stand. If it fails, the row is marked, and column pass k+1 undoes the tentative flips of column pass k on that row, column by column, just before each column is decoded. This deferred undo gives the same result as reverting all marked rows at the end of row pass k+1, because each undo only touches its own column's syndrome and, through the accumulators, the row. A marked row counts as clean in the next snapshot because its syndrome returns to zero once the undos are folded in.
+The rules above are the dynamic reverting of the super-FEC. A column pass correction that lands on a row that was clean is only trusted if the next row pass can account for it. In row pass k+1, a row that was clean at the start of column pass k and now has a nonzero syndrome is decoded as usual. If it succeeds, the decode is applied like any other. Note that its syndrome is exactly that of its tentative flips, so with three or fewer of them the decode flips those same bits back. If it fails, the row is marked, and column pass k+1 undoes the tentative flips of column pass k on that row, column by column, just before each column is decoded. This deferred undo gives the same result as reverting all marked rows at the end of row pass k+1, because each undo only touches its own column's syndrome and, through the accumulators, the row. A marked row counts as clean in the next snapshot because its syndrome returns to zero once the undos are folded in.
 
-Each row pass sets its marks afresh. Revert marks, records and the clean snapshot are cleared at the start of row pass 1. Row pass 1 marks nothing and column pass 1 undoes nothing.
+Each row pass sets its marks afresh. Revert marks and the clean snapshot are cleared at the start of row pass 1. Row pass 1 marks nothing and column pass 1 undoes nothing. The records need no clear, because column pass 1 writes every one of them before column pass 2 reads any, and a cut block leaves nothing that a later block reads.
 
-``cgf_rvt`` holds the clean snapshot, the marks and the records (at most three flips per column and pass, with their tentative bits, 16 columns per cycle). Column pass k+1 reads column pass k's records while it writes its own, so the store is 1R1W or two one-port sets alternating by pass. ``cgf_rvt`` also checks every flip against the array before it reaches the bitmap: virtual zeros, component lengths and the padding of the 1024 by 1024 tile grid. A flip out of bounds is dropped and raises an error interrupt, and an assertion fires in simulation.
+The veto guards rows that arrived clean. A row with a zero syndrome at load holds no error unless its errors form a row codeword, so a column correction that touches it is a miscorrection. Without the veto such a flip is tentative, and a row that collects three tentative flips which form a row codeword keeps a zero syndrome and is never marked. That is how a 4x4 dead pattern grows to a 7x7 product codeword with no flag. With the veto no column flip ever lands on a row with zero[r] set, so such a row keeps SR[r] = 0, is never marked and never appears in a record. A vetoed column is decoded again in the next column pass, and if it is still vetoed after column pass 7 its nonzero syndrome flags the block.
+
+Column pass 7 applies its corrections on clean rows even though no later row pass can check them. A correction there that no row accounts for leaves a nonzero row syndrome, so the block is flagged rather than passed with a wrong bit.
+
+A record holds up to three rows in the order the solver returns the degrees (increasing degree, so decreasing row), and a column's undos are applied in record order. Only column passes 1 to 6 write records. For example, if column 40 in column pass 2 corrects rows 700, 300 and 12, and rows 300 and 12 are clean, its record is (300, 12). If row pass 3 then marks row 12 alone, column pass 3 undoes (12, 40) just before it decodes column 40.
+
+We compared these rules with the rule set that came before them and with variants of it, all within the same schedule. The earlier set had no veto and, in column pass 7, withheld every correction that touched a clean row. Its variants undo every tentative flip of a column's record as soon as one of its rows is marked, or mark a clean row whose decode would flip back a tentative bit. ``make revert-table`` decodes the 2,000 seeded blocks of the threshold run (base seed 1) with each decoder and counts the blocks left with a residual error. The post-decoding BER in parentheses is the number of residual error bits over all code bits of the 2,000 blocks. The number in the first column is the rule set's id in the model.
+
+.. list-table:: Blocks of 2,000 with a residual error, and post-decoding BER (``make revert-table``)
+   :header-rows: 1
+
+   * - Decoder
+     - 3.8e-3
+     - 3.9e-3
+     - 4.0e-3
+     - 4.2e-3
+   * - 5, these rules, 7 iterations
+     - 2 (1.2e-7)
+     - 49 (4.6e-6)
+     - 491 (9.9e-5)
+     - 1925 (1.5e-3)
+   * - 0, no reverting, 7 iterations
+     - 5 (1.8e-7)
+     - 102 (1.1e-5)
+     - 684 (1.7e-4)
+     - 1961 (1.7e-3)
+   * - 0, no reverting, 10 iterations
+     - 0 (0)
+     - 7 (1.2e-6)
+     - 175 (6.2e-5)
+     - 1778 (1.5e-3)
+   * - 2, earlier rules
+     - 6 (4.1e-7)
+     - 117 (1.4e-5)
+     - 747 (1.9e-4)
+     - 1967 (1.8e-3)
+   * - 6, earlier rules without the withholding
+     - 2 (1.6e-7)
+     - 64 (5.7e-6)
+     - 535 (1.2e-4)
+     - 1937 (1.6e-3)
+   * - 7, earlier rules with the veto
+     - 5 (3.6e-7)
+     - 98 (1.1e-5)
+     - 691 (1.7e-4)
+     - 1960 (1.8e-3)
+   * - 3, earlier rules, whole record undone
+     - 5 (3.7e-7)
+     - 115 (1.6e-5)
+     - 750 (2.1e-4)
+     - 1968 (1.8e-3)
+   * - 4, earlier rules, flip back counts as failure
+     - 8 (4.3e-7)
+     - 137 (1.7e-5)
+     - 816 (2.1e-4)
+     - 1975 (1.8e-3)
+
+These rules have the fewest block errors (shared with set 6 at 3.8e-3) and the lowest post-decoding BER of all seven-iteration decoders at every BER, and about half the block errors of decoding without reverting at 3.9e-3. Most of the gain comes from dropping the withholding, and the veto adds the rest. No decoder in the table leaves a block with a residual error unflagged. Ten iterations without reverting are still better, so the claim of the super-FEC letter (Wang, "Super-FEC Codes for 40/100 Gbps Networking", IEEE Communications Letters, 2012, section "Dynamic Reverting") that seven iterations with reverting beat ten without is not reproduced. These rules decode every one of the 2,000 blocks at the threshold of 3.76e-3 (``make threshold``, figures on the model page).
+
+The same target counts the undos of column passes 2 to 6 and how many of them the same column flips again in the same pass. With these rules at 3.9e-3 that is 842,407 of 876,772 undos (96%). An undone column is decoded from the syndrome it had one pass earlier, so it usually makes the same correction again and the rows end as they were.
+
+With these rules every 4x4 dead pattern with no other errors in the block is flagged. The four rows of such a pattern share one syndrome (apart from the shorter row 0), and so do the four columns. When the rows accept four errors, row pass 1 grows the pattern to 4x7. When the columns accept, each of them would add the same three rows, and those rows were clean at load, so every such column is vetoed in every pass. The block is therefore flagged with 16 wrong bits, or 28 when the rows accept. Without the veto a pattern whose rows and columns both accept grows to a 7x7 product codeword of weight 49, which ends the block with no flag. ``make dead-4x4`` checks both outcomes on 200 seeded patterns (counts on the model page). Note that the veto only holds while the three added rows are free of errors. A random error on one of them lets the column correction through, and the pattern can again close on a codeword.
+
+``cgf_rvt`` holds the load vector zero, the clean snapshot, the marks and the records (at most three flips per column and pass, with their tentative bits, 16 columns per cycle). Column pass k+1 reads column pass k's records while it writes its own. We keep them in one 1R1W store with the pass parity in the address, so a read and a write in the same cycle never meet on one word. The scheduler announces each column-pass group three cycles before its issue, which gives ``cgf_rvt`` time to read the record and look up the marks of its rows. The veto needs zero[r] of the rows that the solver returns, so it is looked up after the result. Reverting never changes the schedule. The block runs all 14 half-passes in the same cycles with or without undos and vetoes, so D_RX and the block latency do not move.
+
+``cgf_rvt`` also checks every flip against the array before it reaches the bitmap: virtual zeros, component lengths and the padding of the 1024 by 1024 tile grid. A flip out of bounds is dropped and sets the sticky status ``sts_flip_oob``, which the register file shows as ``STATUS.FLIP_OOB`` and raises as an interrupt, and an assertion fires in simulation. The uncorrectable flag (a syndrome nonzero after column pass 7, or a cut decode) comes from the nonzero tree of ``cgf_itr``, which holds the syndromes.
 
 The C model implements the same rule set. Its step-by-step form is in the section "Reverting rules" of the model page (``doc/model.rst``), and the two pages must stay consistent.
 
@@ -419,7 +487,141 @@ In RS mode each frame row is protected on its own by G.709 RS(255,239) over GF(2
 
 The receive side uses the same delay buffer and readout, so the latency does not change. ``cgf_rs`` computes the 16 codewords' syndromes as each frame row arrives, decodes them fast enough to keep up with a frame row at the full gearbox burst rate, and writes each frame row's corrections (at most 8 bytes per codeword) into a record that ``cgf_buf`` applies when that frame row is read out. On transmit ``cgf_rs`` writes the 16 parity lanes of each frame row.
 
-An FEC mode change only rewrites the FEC area. The FEC area of frame rows 0 to 17 of the first block after a change still carries what the previous mode put there, so RS decoding is applied only to frame rows whose information and FEC area are both in RS mode.
+An FEC mode change only rewrites the FEC area, because both modes carry the ODU4 in lanes 0 to 238. The super-FEC schedule keeps running in RS mode, so the decode timing and the latency are the same in both modes, but its result is not applied to the words of an RS block. The RS corrections are applied at readout instead.
+
+RS encoder and decoder
+~~~~~~~~~~~~~~~~~~~~~~
+
+Both halves of ``cgf_rs`` see the information lanes as info words, which straddle frame rows. We therefore regroup the 239 information lanes of each frame row into 60 windows of four lanes, placed so that the last window ends exactly on lane 238. The first window starts one lane before the frame row, and that lane enters as zero. A window is lanes 4w-h to 4w+3-h of the frame's information for info word w of the frame, the top h lanes coming from the previous info word. Each window is one four-symbol Horner step of all 16 codewords.
+
+.. list-table:: Windows of a frame
+   :header-rows: 1
+
+   * - Frame row
+     - Info words of the frame
+     - Shift h
+     - Accumulator
+   * - 0
+     - 0 to 59
+     - 1
+     - even
+   * - 1
+     - 60 to 119
+     - 2
+     - odd
+   * - 2
+     - 120 to 179
+     - 3
+     - even
+   * - 3
+     - 179 to 238
+     - 0
+     - odd
+
+For example, the first window of frame row 1 (info word 60) holds lane 238 of frame row 0, which is zeroed, lane 0 of frame row 1 from info word 59, and lanes 1 and 2 of frame row 1 from info word 60. Only info word 179 feeds two frame rows, one in each accumulator.
+
+The encoder keeps two remainder accumulators. The parity of frame row r stays in its accumulator until the first window of frame row r+2, and a read in the cycle of the last window returns the remainder as it is being written. The framer reads FEC word 0 of frame rows 0, 1 and 2 in exactly the cycle of the info word that holds lane 238, so this bypass is what keeps ``CGF_D_TX`` at 8 cycles in RS mode.
+
+The decoder sums the syndromes S_j = r(alpha^j), j = 0 to 15, of the information lanes in two accumulators like the encoder's and of the FEC lanes in a third. When FEC word 3 of a frame row arrives, the parts are joined as S_j = S_info,j alpha^(16j) + S_fec,j and the frame row goes to the solvers. A frame row is decoded only when every info word and FEC word with a lane in it arrived in order and in sync since the last reset. Otherwise its record says that it was not decoded and carries nothing else.
+
+Each of the 16 codewords has its own solver, which runs inversionless Berlekamp-Massey for 16 iterations of two cycles and then forms Omega = Lambda S mod x^8 on the same products in eight more cycles. The Chien search then tries eight lanes a cycle in lane order, lane n being in error when Lambda(alpha^(n+1)) = 0. The Forney step gives the error value Omega(x) / Lambda_odd(x) at each root x, where Lambda_odd is the odd part of Lambda. A codeword is uncorrectable when the register length L is above 8 or the number of roots differs from L. It then gets no correction. This is the decision of the model (``cgf_rs.c``), whose other checks (a term of Lambda above L, a zero derivative or a zero error value) cannot fire once the root count equals L. With 9 or more errors the decoder therefore detects or miscorrects exactly as the model does.
+
+.. list-table:: Decoder budget per frame row
+   :header-rows: 1
+
+   * - Stage
+     - Units
+     - Cycles per codeword
+     - Codewords per unit and frame row
+     - Margin to 63 cycles
+   * - Syndromes
+     - 3 accumulators of 16 codewords
+     - as the words arrive
+     - 16
+     - none needed
+   * - Key equation
+     - 16
+     - 40
+     - 1
+     - 23
+   * - Chien search and Forney
+     - 16
+     - 40 (32 and 8)
+     - 1
+     - 23
+
+The last FEC words of consecutive frame rows are 63 or 64 line words apart, so at the burst rate of one line word per cycle a frame row completes at most every 63 cycles. Each stage hands its frame row on after 40 cycles, and at most two frame rows are in flight. The record of a frame row comes exactly 85 cycles after the ``rxa_par_valid`` of its FEC word 3 (``make test-rs``), thousands of cycles before the readout reaches that frame row, so RS mode does not touch D_RX or the block latency.
+
+``rst_n`` drops every frame row in flight, and none of them gives a record. A frame row that was partly received before the reset gives a record with ``rs_rec_dec`` low if its FEC word 3 arrives after it. The encoder has no control state. Its parity for a frame row is right when all of that frame row's info words were passed after the reset, which the framer does from the first frame after a reset.
+
+Changing mode
+~~~~~~~~~~~~~
+
+Both ends of a link switch on the same block. The transmitter announces the change in band, in byte 13 of frame row 0 of every frame (an OTU reserved byte, bits 407:400 of info word 0). It writes the byte before encoding, like FAS and MFAS, so the byte is protected by the FEC like other information and a client value there is not sent.
+
+.. list-table:: Announcement byte
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - 7:6
+     - Next mode: 0 super-FEC, 1 RS. Values 2 and 3 are reserved and the receiver ignores them.
+   * - 5:0
+     - Distance d in blocks from the frame's own block to the switch block, 1 to 62. The value 63 means that no change is pending, and bits 7:6 then give the active mode.
+
+A change is requested with a mode and a lead L of 32 to 62 blocks, so it is announced for at least one multiframe. The transmitter takes the request at its next block start. That block carries d = L in all eight frames, the next block L-1, and so on down to 1. The block after the one with d = 1 is the switch block. It is sent in the new mode and, like every later block, announces the new mode with d = 63. A request made while another one is pending is ignored.
+
+The receiver reads the byte of every frame after descrambling and before correction, and takes a vote per received block. When at least 5 of the block's 8 frames arrived in frame and in multiframe and carry the same byte, with a mode of 0 or 1 and d from 1 to 62, the receiver schedules a switch to that mode d blocks after the voting block, counting blocks as they arrive. A later agreed vote replaces the schedule, and a block without an agreement changes nothing. The new mode applies from info word 0 of the switch block. A block with up to 3 errored announcement bytes still agrees, and one agreed block among the 32 or more before the switch is enough.
+
+For example, a request for RS with L = 40 taken at block 5 of a multiframe gives 0x68 in the frames of block 5, 0x67 in block 6 and 0x41 in block 12 of the next multiframe. Block 13 of that multiframe is the first RS block and announces 0x7F.
+
+Super-FEC to RS. Frame rows 0 to 17 of the first RS block carry the last super-FEC block's parity stream in their FEC area, as always, and the receiver decodes it as super-FEC parity. These 18 frame rows have no RS parity and are not RS decoded. Their words (info words 0 to 1075 of the block, every word with a lane in frame rows 0 to 17) carry ``m_axis_tuser[1]``, and their 288 codewords are counted as uncorrectable.
+
+RS to super-FEC. Frame rows 0 to 17 of the first super-FEC block would carry the parity stream of the super-FEC block before it, which does not exist. The transmitter sends zeros there, as after a reset, and the receiver ignores that FEC area. The block itself is decoded in full, because its own parity is in its frame rows 18 to 31 and in frame rows 0 to 17 of the next block. Each frame row of the last RS block is decoded from its own parity as usual.
+
+Flags and counters
+~~~~~~~~~~~~~~~~~~
+
+A frame row is RS decoded when its block is in RS mode, it is not one of the 18 rows above, and all 255 of its lanes arrived in frame and in multiframe. A codeword is corrected when the decoder finds 1 to 8 symbol errors in it, and uncorrectable when the decoder fails, in which case it gets no correction. A word of an RS block carries ``m_axis_tuser[1]`` when one of its lanes is in a frame row that holds an uncorrectable codeword or is not RS decoded. For example, info word 59 of a frame (lanes 236 to 238 of frame row 0 and lane 0 of frame row 1) is flagged when either row is. The words of a super-FEC block are flagged as before, by the block's decode.
+
+``sts_rs_corrected`` and ``sts_rs_uncorrectable`` count the corrected and the uncorrectable codewords of RS decoded frame rows, and the 16 codewords of each of the 18 rows after a change to RS count as uncorrectable. A frame row that arrived out of frame or out of multiframe is not counted, whichever rows it belongs to.
+
+Decoder bypass
+~~~~~~~~~~~~~~
+
+Bypass is a receive control and is not announced. The receiver takes it at its next block start (info word 0 of a block at the aligner output), and it then applies to that whole block. In bypass no correction is applied in either mode and the words still leave at D_RX. Detection goes on, so ``m_axis_tuser[1]`` still reports the decoder's verdict and the counters count what the decoder found.
+
+Monitoring
+----------
+
+``cgf_pm`` counts the bits the decoders changed and judges each PM interval, the time between two ``pm_tick`` pulses, against the SD and SF thresholds. The counts are taken in the buffer, where the received bits and the flips meet, so they cover exactly the bits that leave on ``m_axis`` plus the parity bits that never leave. A flip of a received 1 is a corrected one and a flip of a received 0 a corrected zero. For a block that decodes cleanly the two counts are the errors of that block split by the value they turned the bit into on the line.
+
+A block's code bits are paired with their flips in three places.
+
+1. Info bits at the readout. Every word leaves with its mask from the bitmap, and the word before the XOR and the mask go to ``cgf_pm``.
+2. Row parity when the readout fetches a row. The fetch reads all 1024 columns of the row, so columns 993 to 1022 are at hand and only the received bits are needed.
+3. Column parity after the readout. Once word 1911 has been read, the buffer fetches the 30 parity rows 986 to 1015 from the bitmap again, once for each of the 32 tile columns, and pairs 32 flips at a time with the received bits of that tile column. That is 960 fetches, one per cycle, in 1,152 cycles.
+
+The received parity is kept per slot in the buffer as the ``rxa_par_*`` words arrive. Words 0 to 57 (the row parity) sit in two banks by word parity and words 57 to 117 (the column parity) in four banks by index mod 4, 512 bits a word, behind ``cgf_ram_1r1w``. A row's 30 bits span at most two words and a tile column's 960 bits at most three, so either is read in one cycle. For example, row 500 starts at stream bit 15,000, bit 152 of word 29, and tile column 5 starts at stream bit 34,380, bit 76 of word 67.
+
+The column parity count is why a bitmap stays live after its readout. The count of block b starts when word 1911 is read out and ends 1,152 cycles later. The next block in the same slot is b+3, and its row pass 1 starts with ``syn_hand_b``, 4 cycles after its parity word 57 arrives. That word is in line word 8,221 counted from block b's first line word, and word 1911 of block b has its first lane in line word 2,035. The 6,186 line words in between take at least 24 gearbox periods plus 66 cycles, less 2J, which is 8,978 cycles. Row pass 1 of block b+3 therefore starts at least 8,978 + 4 - 5,816 = 3,166 cycles after word 1911 of block b is read out, over 2,000 cycles after the count ends. A column parity fetch still waits for a readout fetch or an update of its own slot, so a gearbox outside its envelope can spoil the counts but never the next block's bitmap.
+
+Only decoded blocks are counted. A block that stays uncorrectable, or whose decode was cut, is counted as decoded and as uncorrectable, and its flips are counted too, because they are applied to the output. They are then a lower bound of the errors, so the BER estimate of an interval with uncorrectable blocks is low, and the uncorrectable block counter is the one to watch in that case.
+
+The BER estimate is the corrected bits of the interval over its received code bits, 1,039,214 for each decoded block. We do not divide. Each event adds the threshold times its code bits to a 72-bit budget, and the interval is over the threshold when 2^32 times the corrected bits reaches the budget. SD and SF are declared by one interval over their threshold and cleared by three in a row below it, so a BER that hovers around a threshold does not make the state chatter. The counters, the tick rule and the exact SD and SF rules are in the interface page (section "Monitoring").
+
+In RS mode each RS-decoded frame row is to add its corrected bits, symbols and codewords, with 32,640 code bits for the estimate. ``cgf_pm`` has the inputs, but the terminal top ties them off until the RS records are wired to it, so RS mode adds nothing to the counters yet.
+
+Registers, interrupts and loopbacks
+-----------------------------------
+
+``cgf_csr`` is the software view of the block, an APB4 slave on ``clk`` with its own reset ``presetn``. Software writes the injector, loopback, FEC mode and bypass controls and the SD and SF thresholds, reads the live status and the PM counters, and takes interrupts. The register map, the transfer rules and the exact reset cycles are in the interface page, and ``sw/cgf_regs.h`` gives the same map in C.
+
+Interrupts are sticky. Each source sets its bit in ``INT_STATUS``, software clears it by writing 1, and ``irq`` is the OR of the set bits that are enabled. Level conditions such as OOF, LOF and SD set their bit when they are declared, so a defect that lasts does not keep interrupting. Counts such as the discarded client words and the uncorrectable RS codewords set their bit whenever they move.
+
+The two loopbacks are for bring-up and fault isolation. The line loopback sends the transmit line words straight into the receive path, on the transmit schedule, while the line transmitter keeps sending. A link with the far end replaced by the loopback therefore sees exactly the framing, FEC and injected errors that the far end would see. The client loopback sends the corrected receive words back into the transmit client input. The two sides run at the same rate but at independent phases, so a FIFO of 512 words sits between them and the framer realigns the words to its frame with the frame-start rule of the transmit client port.
+
+The datapath and the registers have separate resets so that software can recover its register side without dropping traffic, and the datapath can be reset without losing its configuration. A reset that clears flops between two clock edges would let the other side capture a mix of old and cleared values (finding R1 of the design review). We therefore synchronize each reset request, hold every signal that crosses to the other side from the synchronized request, and only then assert the reset, on a clock edge. The active FEC modes and bypass are a third case. They must follow the far end whatever happens locally (finding R2), so they sit in flops that are reset only when both resets are low together, and the bypass request in ``FEC_CTRL`` is kept the same way.
 
 Errors, states, mode changes and resets
 ---------------------------------------
@@ -440,22 +642,26 @@ The datapath has the reset ``rst_n`` and the APB4 registers have their own ``pre
      - The remaining half-passes are dropped, the flips made so far stand, and the block is flagged.
    * - Block uncorrectable after seven iterations
      - Its words carry ``m_axis_tuser[1]`` and the block is counted. Latency is unchanged.
-   * - RS codeword uncorrectable (not built yet)
-     - No correction for it. It is counted.
+   * - RS codeword uncorrectable
+     - No correction for it. It is counted, and the words with a lane in its frame row carry ``m_axis_tuser[1]``.
    * - TX client not valid in a slot's request cycle
      - The slot is sent as zeros, frame timing holds and ``sts_tx_underrun`` is set. A word marked as frame start always goes to info slot 0. Unmarked words offered before it are discarded and counted in ``sts_tx_discard``, so the client is realigned within one frame.
-   * - Flip outside the array (not built yet)
-     - Dropped before the bitmap, error interrupt raised, assertion in simulation.
-   * - FEC mode change (not built yet)
-     - The transmitter announces the new mode and the switch block in-band in frame row 0, byte 13 (an OTU reserved byte) of every frame, for at least one full multiframe before the switch. Bits 7:6 give the next mode (0 super-FEC, 1 RS, 2 and 3 reserved and ignored), and bits 5:0 the number of blocks from the frame's own block to the switch block, 63 meaning none pending. The transmitter writes this byte like FAS and MFAS, so a client value there is not sent. The receiver switches on the announced block once the announcements of at least 5 of a block's 8 frames agree. In the regenerator the switch decision travels with the block from receive to transmit.
-   * - Super-FEC to RS change (not built yet)
-     - The first 18 frame rows of the first RS block carry the previous block's parity stream and no RS parity. Their words (info words 0 to 1075 of the block, every word with a lane in frame rows 0 to 17) carry ``m_axis_tuser[1]``, and their 288 RS codewords are counted as uncorrectable.
+   * - Flip outside the array
+     - Dropped before the bitmap, ``sts_flip_oob`` set until ``rst_n``, assertion in simulation. It cannot happen in a working design.
+   * - FEC mode change
+     - Announced in band for at least one multiframe, and taken by the receiver on the block that at least 5 of a block's 8 announcement bytes name (section "Changing mode"). Latency is unchanged. In the regenerator the switch decision travels with the block from receive to transmit.
+   * - Super-FEC to RS change
+     - Frame rows 0 to 17 of the first RS block are not RS decoded. Their words carry ``m_axis_tuser[1]`` and their 288 codewords are counted as uncorrectable.
+   * - RS to super-FEC change
+     - The transmitter sends zeros in the FEC area of frame rows 0 to 17 of the first super-FEC block, and the receiver ignores it. The block is decoded in full.
+   * - Decoder bypass
+     - No correction in either mode, flags and counters as without bypass. Taken at a block start.
    * - Reset request on either domain
      - Each reset request is synchronized. Signals that cross between the two reset domains are held from the synchronized request until after release. The internal reset asserts a few clocks after the request, once the crossings are held.
    * - Datapath reset alone
-     - Ports stop accepting and driving (see the interface page for the exact cycles). After release the aligner hunts, and decoding starts with the first complete block. Registers, the active FEC mode and bypass keep their values.
-   * - Register reset alone (not built yet)
-     - Registers return to their defaults. The active FEC mode and bypass hold, and status registers show the active values. Traffic continues.
+     - Ports stop accepting and driving (see the interface page for the exact cycles). After release the aligner hunts, and decoding starts with the first complete block. Registers, the active FEC modes and bypass keep their values. A pending mode change and a scheduled switch are dropped.
+   * - Register reset alone
+     - Registers return to their defaults, except the bypass request, which is kept. The active FEC mode and bypass hold, and status registers show the active values. Traffic continues, and the datapath takes the default controls (injector off, loopbacks off) once the register reset is released.
    * - Both resets together
      - The active FEC mode and bypass are held in flops that are reset only when both resets are asserted together. They then return to super-FEC with bypass off.
 

@@ -26,7 +26,7 @@ C reference model
      - Target
      - Status
    * - Model self-test
-     - Field and generator, component decoder against a Berlekamp-Massey reference with an exhaustive root search (patterns of weight 0 to 3, roots beyond the length, 200,000 random syndromes), product encoder gives valid rows and columns and a stream round trip, product decoder against a reference decoder on 12 seeded blocks (bitmaps, flip counts, column snapshots after every pass), 50 dead 4x4 patterns flagged, three blocks through transmit, channel and receive, RS(255,239) with 0 to 11 byte errors. A small Verilator testbench calls the same functions over DPI.
+     - Field and generator, component decoder against a Berlekamp-Massey reference with an exhaustive root search (patterns of weight 0 to 3, roots beyond the length, 200,000 random syndromes), product encoder gives valid rows and columns and a stream round trip, product decoder against a reference decoder on 12 seeded blocks with the default reverting rules, the earlier rules and none (bitmaps, flip counts, column snapshots after every pass, the load vector, and the marks, clean snapshot, records with empty ones, undos and vetoed columns of every pass that the DPI calls return), 50 dead 4x4 patterns flagged, three blocks through transmit, channel and receive, RS(255,239) with 0 to 11 byte errors, 70 blocks with a change to RS and back (announcements, votes with 3 errored bytes and a 4 to 4 split, R5 rows, zero FEC area after RS, bypass in both modes, RS counts and every word and flag), the outcome of the three reverting and dead-pattern case files with reverting on and off. A small Verilator testbench calls the same functions over DPI.
      - ``test-model``
      - passing
    * - BCH cross-check
@@ -34,16 +34,24 @@ C reference model
      - ``test-model``
      - passing
    * - RS cross-check
-     - RS(255,239) encode of 400 codewords against reedsolo, up to 8 byte errors decoded, 9 to 16 rejected or decoded to the same word as reedsolo, 20 frame rows of 16 interleaved codewords
+     - RS(255,239) encode of 400 codewords against reedsolo, up to 8 byte errors decoded, 9 to 16 rejected or decoded to the same word as reedsolo, 20 frame rows of 16 interleaved codewords. The model streams after a change to RS: parity of every RS frame row sent, and two RS blocks with 0 to 12 byte errors per codeword received as reedsolo corrects them
      - ``test-model``
      - passing
    * - Threshold
-     - Highest input BER on a 1e-5 grid at which 2,000 seeded blocks decode with no residual error. Recorded: 3.76e-3 at seven iterations with reverting on and with it off, 3.83e-3 at ten iterations with reverting off.
+     - Highest input BER on a 1e-5 grid at which 2,000 seeded blocks decode with no residual error. Recorded: 3.79e-3 at seven iterations with reverting on (3.72e-3 and 3.78e-3 below it each fail on one or two blocks, 3.76e-3 is clean), 3.76e-3 with it off, 3.83e-3 at ten iterations with reverting off. The target stays 3.76e-3.
      - ``threshold`` (outside CI)
      - passing
    * - Dead-pattern bound
      - Measured block error rate is not below the NumPy summation bound at the two lowest BERs that still show block errors
      - ``bound-check`` (outside CI)
+     - passing
+   * - Reverting rule sets
+     - Blocks with a residual error (and those of them unflagged) and post-decoding BER of the 2,000 seeded blocks at 3.8e-3 to 4.2e-3, for six reverting rule sets at seven iterations and no reverting at seven and ten. A measurement with no pass criterion, tabulated in the specification.
+     - ``revert-table`` (outside CI)
+     - runs, the default rules gain over no reverting at seven iterations
+   * - Dead 4x4 patterns
+     - 200 seeded 4x4 patterns: each outcome falls in the class its row and column decodes predict, with its count of wrong bits, and every pattern is flagged with reverting on. The three case files of the top-level tests end flagged or corrected as expected with reverting on and off, which ``test-model`` also checks.
+     - ``dead-4x4`` (outside CI)
      - passing
 
 Unit tests
@@ -117,7 +125,7 @@ The framer is tested together with ``cgf_enc``.
      - Target
      - Status
    * - Frame format
-     - Every line word against a bit-serial reference framer in the testbench (FAS, MFAS count, scrambler keystream with FAS unscrambled, parity in the FEC lanes with the 18 frame row lag) and, in the runs without the injector, against the C model's transmitter
+     - Every line word against a bit-serial reference framer in the testbench (FAS, MFAS count, the idle announcement 0x3F in byte 13, scrambler keystream with FAS unscrambled, parity in the FEC lanes with the 18 frame row lag) and, in the runs without the injector, against the C model's transmitter. The unit test runs in super-FEC mode only, with the RS parity port tied to zero.
      - ``test-txf``
      - passing
    * - Pacing
@@ -171,6 +179,28 @@ Every run compares two aligners (the default LOF count and a small one) in every
      - ``test-rxa``
      - passing
 
+FEC mode units
+~~~~~~~~~~~~~~
+
+``cgf_txf_mode`` and ``cgf_rxa_mode`` are tested together in one testbench (``dv/unit/mode``), each against an expectation written in closed form in the testbench rather than as a state machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Checks
+     - Target
+     - Status
+   * - tx
+     - 600 transmit block starts at random spacing with random commits (valid and invalid leads, commits while pending): the announcement byte of every block, the byte held through the block, the active mode, ``sts_fec_pending`` and the previous block's mode after every block start. A datapath reset alone keeps the mode and drops the pending change, and both resets return to super-FEC.
+     - ``test-mode``
+     - passing
+   * - rx
+     - 800 received blocks from a far-end announcement sequence with leads of 1 to 12 blocks. Most blocks have 0 to 3 corrupted or out-of-sync announcement bytes and one in ten has 4 to 8, which must not vote. Frame-start bytes are mixed with other words that must be ignored. The mode, previous mode and bypass tags of every word 0 and frame start, and ``sts_fec_mode_rx``, against a vote recounted in the testbench. Two seeds, a datapath reset in between.
+     - ``test-mode``
+     - passing
+
 cgf_syn
 ~~~~~~~
 
@@ -214,7 +244,7 @@ cgf_syn
 cgf_itr
 ~~~~~~~
 
-The scheduler is tested alone. The handoffs carry syndromes of error patterns worked out in the testbench, and the solver is a behavioral model with the ports and latency of ``cgf_bch`` (``make test-itr ITR_BCH=rtl`` puts ``cgf_bch`` in its place). Because ``cgf_rvt`` does not exist, the testbench drives ``rvt_undo`` and ``rvt_veto``, and the C model runs with reverting off and is compared only on blocks with no planned undo or veto.
+The scheduler is tested alone. The handoffs carry syndromes of error patterns worked out in the testbench, and the solver is a behavioral model with the ports and latency of ``cgf_bch`` (``make test-itr ITR_BCH=rtl`` puts ``cgf_bch`` in its place). The testbench drives ``rvt_undo`` and ``rvt_veto`` itself, and the C model runs with reverting off and is compared only on blocks with no planned undo or veto. The bound checker also holds the column-group announcement to exactly three cycles before the issue.
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +283,32 @@ The scheduler is tested alone. The handoffs carry syndromes of error patterns wo
      - ``test-itr``
      - not built
 
+cgf_rvt
+~~~~~~~
+
+``cgf_rvt`` is tested together with ``cgf_itr`` and the behavioral solvers of the scheduler testbench, because its inputs are the scheduler's result and flip streams. The handoffs carry the syndromes of the model's seeded error patterns, and the C model decodes the same pattern with reverting on. At every half-pass boundary the testbench compares SR and SC with the model's snapshot. Before each column pass it compares the marks and the clean snapshot with the model's (and the rows zero at load before column pass 1), and after each column pass the records read from the store, the undos seen in the issue cycles and the vetoed columns. At the end it compares every bitmap position, the flip count and the flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Checks
+     - Target
+     - Status
+   * - Seeded blocks
+     - The state above on blocks 0 and 1 of base seed 1 at 3.0e-3, 3.4e-3, 3.76e-3, 4.0e-3, 4.2e-3 and 4.4e-3 (``RVT_BLOCKS`` blocks per BER), a 4x4 dead pattern, which must be flagged, and four errors in row 0 from column 154 on, which the row decode rejects and the columns must correct. The run must see undos, vetoes, records and a record read and write in one cycle. Block done exactly 1,184 cycles after ``syn_hand_c`` on every block.
+     - ``test-rvt``
+     - passing
+   * - Cut and reset
+     - ``buf_rd_start`` in column pass 3 leaves no marks and no snapshot, ``rst_n`` in row pass 3 clears every mark, the snapshot, the undo and veto outputs and ``sts_flip_oob``. The block after each matches the model.
+     - ``test-rvt``
+     - passing
+   * - Bounds
+     - Bits outside the array added to the flip matrix of row pass 4 group 63 (column 1023, rows 1016 to 1023) and of column pass 2 group 0 (rows 1016 to 1023, row 0 of column 3) are dropped, ``sts_flip_oob`` rises and stays, and the checker's bounds assertion fires exactly twice. The bitmap still matches the model.
+     - ``test-rvt``
+     - passing
+
 cgf_buf
 ~~~~~~~
 
@@ -285,6 +341,74 @@ cgf_buf
      - ``test-buf``
      - passing
 
+cgf_rs
+~~~~~~
+
+The encoder and decoder run side by side in one testbench (``dv/unit/rs``). Every frame row is random information encoded by the model (``cgf_dpi_rs_encode_frow``), and each of its 16 codewords then gets no error (24%), 1 to 8 byte errors (53%), exactly 9 (10%), 10 to 16 (10%) or 9 of the 17 symbols of the weight-17 codeword on lanes 238 to 254 (3%, which forces a miscorrection). A third of the erroneous codewords have one error on lane 0, 238, 239 or 254. The expected record of every frame row comes from the model's decode of the received row (``cgf_dpi_rs_decode_frow``). The bound checker also holds every corrected codeword's entries to its syndromes. Seeds 1 to 5 have been run. The unit's mutants (M29 and M30) are killed by ``test-rs``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Checks
+     - Target
+     - Status
+   * - Encoder
+     - Every FEC word read with the framer's timing (FEC word 0 in the cycle of the info word holding lane 238) equals the model's parity
+     - ``test-rs``
+     - passing
+   * - Decoder records
+     - Slot, frame row, uncorrectable codewords, every entry's lane and value in lane order, symbol and codeword counts and the FEC-area ones and zeros against the model, 9 or more errors detected or miscorrected as in the model, every record exactly 85 cycles after its FEC word 3
+     - ``test-rs``
+     - passing
+   * - Burst rate and gaps
+     - Two blocks back to back at one line word per cycle, one block with 255 words spread evenly in 374 cycles, one block with random gaps
+     - ``test-rs``
+     - passing
+   * - Sync faults
+     - One info or parity word with its sync flag low in 60% of the frames of a block, half of them on the info words that straddle two frame rows: the frame rows of all its lanes have ``rs_rec_dec`` low and report nothing
+     - ``test-rs``
+     - passing
+   * - Reset under traffic
+     - ``rst_n`` in mid-frame, then a block from a word in the first cycle after release, no record for the frame rows in flight. Again with traffic resuming in the middle of a frame, where the partial frame rows give records with ``rs_rec_dec`` low.
+     - ``test-rs``
+     - passing
+   * - Coverage in the testbench
+     - Every way sees corrections and uncorrectable codewords, each of lanes 0, 238, 239 and 254 a correction, and the run sees miscorrections and undecoded frame rows, or the test fails
+     - ``test-rs``
+     - passing
+
+cgf_pm
+~~~~~~
+
+The testbench drives the three compare streams, the block starts and dones of three slots at once, RS records and ticks, and keeps its own count of every block, every interval and the SD and SF states, with the 72-bit products computed in the testbench. Block results are compared through the hierarchical names of the interface page. Ticks are placed in the cycle of a block result, in the cycle after one, in the cycle of an RS record and at random. Flip densities of 25%, 12%, 8%, 0.4% and 0 of the compared bits give intervals above SF, above SD only and below both, and thresholds are changed at random every 17 intervals. Three seeds run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Checks
+     - Target
+     - Status
+   * - Block sums
+     - Corrected ones and zeros of every block against the testbench's popcounts, slot, decoded and uncorrectable flags, result exactly 4 cycles after ``buf_pm_done``
+     - ``test-pm``
+     - passing
+   * - Tick rule
+     - Every latched counter in every cycle against the model, with events in the tick cycle counted in the closing interval and events in the next cycle in the new one, ``pm_lat_valid`` exactly two cycles after each tick
+     - ``test-pm``
+     - passing
+   * - SD and SF
+     - State in every cycle against the model's rule (declare on one interval over, clear on three in a row below, no change on an interval with no event). Each run must declare and clear both at least once.
+     - ``test-pm``
+     - passing
+   * - Saturation
+     - An interval of 2,098,187 RS records with 2047 ones and 2047 zeros each: both latched bit counters at 2^32 - 1, the other counters exact. The block and codeword counters share the saturating adder but are not driven to saturation.
+     - ``test-pm``
+     - passing
+
 ASAP7 RAM wrappers
 ~~~~~~~~~~~~~~~~~~
 
@@ -301,10 +425,32 @@ ASAP7 RAM wrappers
      - ``test-asap7-ram``
      - passing
 
+cgf_csr
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Checks
+     - Target
+     - Status
+   * - Registers
+     - APB4 protocol assertions in ``cgf_csr_chk``. Reset value of every register, four writes per RW register with random byte lanes against a register table written from the interface page, a write to every RO register and a read and write of every one of the 984 unmapped words (``pslverr``), commits with leads of 0, 31, 32, 40, 62 and 63 and without their byte lane, every one of the 13 interrupt sources raised, read and cleared with ``irq`` followed, a level held high after its clear, a disabled source, an event in the access cycle of its clear. ``presetn`` alone with random datapath events (exact cycles of ``pready``, the register reset and the control hold, controls held and then at their defaults, bypass and committed mode kept, a read started in the first cycle after release), ``rst_n`` alone (status and events frozen, a commit refused, registers kept, the events of the reset values seen after the hold, a slot in the first sampled cycle whose transfer came one cycle before), both resets together. The register header compiles with ``-Wall -Wextra -Werror``.
+     - ``test-csr``
+     - passing
+   * - Loopbacks and port gating
+     - Line loopback on and off, client loopback at random rates and at full rate on both sides (about 5,700 words, in order with their frame-start flag), the FIFO filled with the framer stalled keeps exactly 514 words, a flush when the loopback is cleared, the ports gated by ``csr_dp_run`` in every cycle
+     - ``test-csr``
+     - passing
+
 Terminal top
 ------------
 
-Client traffic is looped from ``tx_line`` through the model's channel into ``rx_line``. Every top test compares every transmit line word with the model's transmitter, and every output word and its TUSER flags with the model's decoded word (or the raw word, for the blocks allowed to pass undecoded), so info flips equal the model's. It also checks every word's delay against ``CGF_D_RX``, one encoder latency of at most 64 cycles and one block latency per run (a spread of at most 4J with jitter, at most 1,536 cycles), and reports the measured block latency. The sub-test names are the ``TOP_TESTS`` of ``dv/top/top.mk``.
+Client traffic is looped from ``tx_line`` through the model's channel into ``rx_line``. Every top test compares every transmit line word with the model's transmitter (byte 13 of info word 0 included), and every output word and its TUSER flags with the model's decoded word (or the raw word, for the blocks allowed to pass undecoded), so info flips equal the model's. It also checks every word's delay against ``CGF_D_RX``, one encoder latency of at most 64 cycles and one block latency per run (a spread of at most 4J with jitter, at most 1,536 cycles), and reports the measured block latency. It compares ``sts_fec_mode_tx`` and ``sts_fec_pending`` with the model's transmitter at info slot 100 of every block, ``sts_fec_mode_rx`` with the model's receiver at line word 1,000 of every received block from block 2 on, and the RS counters with the model at the end of the run. The sub-test names are the ``TOP_TESTS`` of ``dv/top/top.mk``.
+
+The model decodes with its default reverting rules, as the RTL does (``+reverting=0`` selects plain decoding for a comparison run). ``sts_flip_oob`` must stay low in every run. A test with a case file first decodes the case alone in the model and fails if the case no longer shows the reverting events it was built for, so a change of the rules cannot leave a test that checks nothing. ``make top-cases`` rebuilds the three generated case files (``top_revert_full_group.txt``, ``top_revert_turnover.txt`` and ``top_revert_veto.txt``) with ``dv/top/cgf_top_build_cases.c`` and prints their events.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +465,7 @@ Client traffic is looped from ``tx_line`` through the model's channel into ``rx_
      - ``test-top``
      - passing
    * - random-ber
-     - Three seeded blocks at the model's threshold, 3.76e-3 (``ber-threshold``): no residual error. Three at 4.0e-3 (``ber-above``): two blocks flagged, output equal to the model.
+     - Three seeded blocks at the model's threshold, 3.76e-3 (``ber-threshold``): no residual error. Three at 4.0e-3 (``ber-above``): one block flagged (two without reverting), output equal to the model.
      - ``test-top``
      - passing
    * - dead-pattern
@@ -327,9 +473,25 @@ Client traffic is looped from ``tx_line`` through the model's channel into ``rx_
      - ``test-top``
      - passing
    * - four-error-row
-     - A committed pattern in which row pass 1 miscorrects a four-error row and reverting undoes it: zero residual, flip count equal to the model. Needs ``cgf_rvt``.
+     - Block 1 of seed 1 at 4.0e-3 (``top_revert_4err.txt``), in which row pass 1 miscorrects a four-error row and a later column pass undoes a tentative flip on it: no block flagged, zero residual, output equal to the model. Without reverting the block is flagged.
      - ``test-top``
-     - not built
+     - passing
+   * - dead-pattern-revert
+     - A 4x4 dead pattern whose columns accept their four errors (``top_dead_4x4_revert.txt``). Its four columns are vetoed in every column pass, so the block is flagged with no flip, where the model without reverting makes 12 wrong flips. Latency unchanged.
+     - ``test-top``
+     - passing
+   * - revert-full-group
+     - Four rows with errors on all 16 columns of group 20 (``top_revert_full_group.txt``). Each column miscorrects to the same three rows, which row pass 1 has just cleaned, so from column pass 2 on every lane undoes three flips and makes three new ones (96 events in the group). Block flagged, output equal to the model.
+     - ``test-top``
+     - passing
+   * - revert-turnover
+     - Five columns of group 40 miscorrect as above, and column 655 of the same group first miscorrects in column pass 2, once row pass 2 has corrected row 523 (``top_revert_turnover.txt``). Its new record is written while the group's old records are read and undone, and column pass 3 undoes it. Block flagged, output equal to the model.
+     - ``test-top``
+     - passing
+   * - revert-veto
+     - Two stuck 4x4 patterns and column 312, which decodes to three rows that arrived without errors (``top_revert_veto.txt``). The column is vetoed in every column pass, column pass 7 included, so the block is flagged and those rows keep no wrong flip. Without reverting they end flipped.
+     - ``test-top``
+     - passing
    * - checks-on-checks
      - Five errors only at r >= 986 and c >= 993 (``top_checks_on_checks.txt``): no block flagged, no info bit flipped, output equal to the model
      - ``test-top``
@@ -351,23 +513,67 @@ Client traffic is looped from ``tx_line`` through the model's channel into ``rx_
      - ``test-top``
      - not yet written
    * - jitter
-     - Up to 32 cycles of jitter on receive and transmit at BER 2.0e-3: no decode cut, no word lost, latency spread within 4J
+     - Jitter of up to 32 cycles on receive and transmit at BER 2.0e-3: no decode cut, no word lost, latency spread within 4J, every ``tx_line_req`` answered ``CGF_D_TX`` cycles later, one encoder latency, every line word equal to the model's. In ``jitter`` each word draws its own move at a seeded random placement. A word can move early only into a gap, so that test never reaches -J. ``jitter-short``, ``jitter-long`` and ``jitter-wander`` (shortest span, longest span and a random placement) sweep an offset from -J to +J and back on both gearboxes, and check that words land at both ends.
      - ``test-top``
      - passing
    * - reset-first-cycle
-     - ``rst_n`` alone at line word 5,580, with block 2 arriving, block 1 in decode and block 0 in readout: ports quiet in reset, release at a gearbox period start so that requests and line words come from the first cycle, first accepted request in the cycle of the first ``s_axis_tready``, blocks after release bit-exact
+     - ``rst_n`` alone at line word 5,580, with block 2 arriving, block 1 in decode and block 0 in readout: ports quiet from the second cycle after the fall, release at a gearbox period start so that requests and line words come from the first cycle, first accepted request in the cycle of the first ``s_axis_tready``, blocks after release bit-exact. A read of ``SCRATCH`` started in the first cycle after release returns the value written before the reset.
+     - ``test-top``
+     - passing
+   * - Registers in every top test
+     - The tests' controls are written over APB, starting while the datapath is still in reset. At the end of each run ``STATUS``, ``INJ_COUNT``, ``TX_DISCARD``, ``RS_CORR``, ``RS_UNCORR`` and the eight ``PM_*`` registers are read and compared with the signals behind them, and ``INT_STATUS`` with an independent count of the events of the interrupt table, with ``irq`` following it. The sources seen so far: OOF and OOM (``lof-mid-block``, ``reset-first-cycle``), UNCORR (``dead-pattern``, ``ber-above``), TX_UNDERRUN (``burst-underrun``, ``client-loop``), and the ones of the mode and counter tests.
+     - ``test-top``
+     - passing
+   * - preset-alone
+     - ``presetn`` alone at line word 5,580: every word of blocks 1 to 3 bit-exact and in time, reads of ``SCRATCH`` (back at 0) and ``ID`` started in the first cycle after release
+     - ``test-top``
+     - passing
+   * - both-resets
+     - ``rst_n`` and ``presetn`` together at line word 5,580: registers at their defaults, blocks after release bit-exact, an access in the first cycle after release
+     - ``test-top``
+     - passing
+   * - line-loop, client-loop
+     - Line loopback from the start on the bunched schedule with noise on ``rx_line``, every word timed from its ``tx_line_valid``. Client loopback with the far end a second model transmitter: after the framer's realignment every slot carries the next receive word (about 8,000 in step), transmit line words against the model.
+     - ``test-top``
+     - passing
+   * - mode-reset, mode-preset
+     - In RS mode with a change back announced, ``rst_n`` alone keeps both active modes at RS and drops the pending change, and both resets then return them to super-FEC (``STATUS`` and the signals behind it). ``presetn`` alone during the announcement leaves the change to switch on its block, with the words of every block bit-exact.
      - ``test-top``
      - passing
    * - multiframe-wrap
      - A run across the MFAS wrap with errors in blocks 30, 31 and 0: all three decoded correctly
      - ``test-top``
      - not yet written
+   * - rs-ber
+     - A change to RS (L = 32, switch at block 33), then RS blocks 33 to 36 at BER 2.0e-3 with block 35 in bypass: every word and flag equal to the model, ``sts_rs_corrected`` and ``sts_rs_uncorrectable`` equal to the model at the end and never behind it when a block starts to leave, at least one RS-decoded codeword with exactly 8 byte errors and one with exactly 9
+     - ``test-top``
+     - passing
+   * - mode-sf-rs
+     - Super-FEC to RS (L = 32) with errors at 2.0e-3 in blocks 30 to 35, on both sides of the switch, 3 of 8 announcement bytes errored in every announcing block, and 4 of 8 agreeing on RS with d = 5 in block 32, block 31 (super-FEC) in bypass: the receiver switches on block 33 like the transmitter, all 1,076 words of frame rows 0 to 17 of block 33 flagged, D_RX on every word and one block latency
+     - ``test-top``
+     - passing
+   * - mode-rs-sf
+     - Super-FEC to RS at block 33, then RS to super-FEC (L = 32, taken at block 35, switch at block 67) with errors in blocks 64 to 69, 3 of 8 announcement bytes errored and d = 0 in all 8 frames of the blocks with d = 1: both switches on the transmitter's block, super-FEC decoding of block 67 from its own parity, D_RX on every word and one block latency
+     - ``test-top``
+     - passing
+   * - lead-62
+     - The longest lead, L = 62, with 3 of 8 announcement bytes errored and reserved mode 2 in all 8 frames of the block with d = 1: switch on block 63 at both ends, errors on both sides of it
+     - ``test-top``
+     - passing
+   * - commit-ignored
+     - Commits with leads of 20 and 63 and a commit while a change is pending are ignored by the transmitter, and a lead of 32 is taken at the next block start: ``sts_fec_pending`` and every announcement byte on the line equal to the model's
+     - ``test-top``
+     - passing
+   * - corrected-bits
+     - The corrected-bit counters equal the injected error count on every block that decodes, ones and zeros separately, at the threshold BER 3.76e-3 with the injector on top of the channel errors: random mode on about one line word in 64 (``pm-random``) and a 16-bit mask on line word 59 of MFAS 17, across info lanes of block 2 and column parity of block 1 (``pm-mask``). The testbench sorts every line error (channel and its own model of the injector) into the code bits of its block by the received value after descrambling. Each block result must also equal the model's ones, zeros and flag, every block from 1 on must have one, and the latched counters of the PM ticks plus the open interval must add up to the block results. ``sts_inj_count`` must equal the injector model.
+     - ``test-top``
+     - passing
    * - Threshold run
-     - 2,000 seeded blocks at 3.76e-3 at a seeded random placement: no residual error, output and info-bit flip count equal to the model's, block latency identical on every block
+     - 2,000 seeded blocks at 3.76e-3 at a seeded random placement, with ``cgf_rvt`` and the model's default reverting rules: no residual error, output and info-bit flip count equal to the model's, block latency identical on every block. Measured: 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block.
      - ``top-2000`` (outside CI)
      - passing
 
-An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run just before the buffer's per-bank control registers were added.
+An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run with ``cgf_rvt`` in the top and reverting on, and took 64 minutes on a loaded machine.
 
 Units not built yet
 -------------------
@@ -380,32 +586,8 @@ Units not built yet
      - Checks
      - Target
      - Status
-   * - Reverting
-     - Snapshot, marks, records (1R1W or alternating sets), final-pass withholding and bounds check against the model with reverting on
-     - ``test-rvt``
-     - not built
-   * - RS mode
-     - Encode and decode of each frame row against the model (reedsolo-checked), 8 and 9 byte errors, latency unchanged
-     - ``test-rs``
-     - not built
-   * - Counters
-     - Corrected ones and zeros equal the injected count on every block that decodes, uncorrectable count, latch on a PM tick
-     - ``test-pm``
-     - not built
-   * - Registers
-     - Every register's reset value and access, ``presetn`` alone in mid-traffic, an access in the first cycle after ``presetn`` release
-     - ``test-csr``
-     - not built
-   * - mode-change
-     - Super-FEC to RS and back under traffic in loopback, both ends switch on the announced block, 5-of-8 vote with up to 3 errored announcement bytes
-     - ``test-top``
-     - not built
-   * - sfec-to-rs
-     - Info words 0 to 1075 of the first RS block flagged, 288 codewords counted
-     - ``test-top``
-     - not built
-   * - datapath-reset-mode
-     - In RS mode, ``rst_n`` alone keeps RS active, both resets return to super-FEC
+   * - RS counters
+     - Corrected bits, symbols and codewords of RS frame rows counted by ``cgf_pm`` against the model (``rs-ber``). ``cgf_pm`` has the inputs, but the top ties them off.
      - ``test-top``
      - not built
    * - Regenerator
@@ -433,7 +615,7 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - test-bch, test-top ber-above
    * - C3
      - Tentative flip made firm, tentative flip reverted, correction withheld in column pass 7
-     - test-rvt, test-top four-error-row
+     - test-rvt, test-top four-error-row, test-top revert-veto
    * - C4
      - Block uncorrectable, decode cut
      - test-top dead-pattern, test-itr
@@ -445,7 +627,7 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - test-rxa slot-wrap, test-top multiframe-wrap
    * - C7
      - Shortest and longest span reached, jitter of -32 and +32 applied
-     - test-top placements, test-top jitter
+     - test-top placements, test-top jitter-short, jitter-long and jitter-wander
    * - C8
      - Each reset alone during information span, decode and readout
      - test-top reset-first-cycle, test-csr
@@ -460,7 +642,7 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - test-itr, test-top random-ber
    * - C12
      - 96 flip events in one column pass group
-     - test-itr full-group
+     - test-itr full-group, test-top revert-full-group
    * - C13
      - Mode change in each direction, vote with errored announcements
      - test-top mode-change
@@ -504,4 +686,4 @@ Make targets
      - outside CI
      - see the rows above
 
-Every mutant drawn so far was killed when its unit's rows were run (M01 to M22, ``make mutants``).
+Every mutant drawn so far was killed when its unit's rows were run (M01 to M22, ``make mutants``). The two rows of ``cgf_pm`` (M27 and M28) were killed by ``test-pm``.

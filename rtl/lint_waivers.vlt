@@ -1,11 +1,20 @@
 `verilator_config
 
-// The solver result stream is for the reverting unit, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*itr_res_*"
-
-// The block number is for the mode change logic and the last-word flag for the monitors, neither built yet
+// The block number is for the mode change logic, not built yet. The monitors count parity from the
+// parity word index, so nothing takes the last-word flag.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rxa_info_blk*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rxa_par_last*"
 
 // A reset synchronizer shifts the same flops that drive the asynchronous resets downstream
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/cgf_rst_sync.v"
+
+// APB4 protection is ignored by the register file, and the byte address is word aligned
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/cgf_csr.v" -match "*pprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/cgf_csr.v" -match "*paddr*"
+
+// The reset request chains drive the resets of both domains from their own flops
+lint_off -rule SYNCASYNCNET -file "*rtl/csr/cgf_csr_rst.v"
+
+// The RS record's symbol and FEC bit counts are for the monitors, which are not connected yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rs_rec_symbols*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rs_rec_fec_*"

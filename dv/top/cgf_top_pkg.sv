@@ -27,6 +27,42 @@ package cgf_top_pkg;
   );
   import "DPI-C" function longint cgf_top_block_error_bit(input int index);
 
+  // Line errors by block and received value, for the corrected-bit counters (cgf_top_pm.c)
+  import "DPI-C" function chandle cgf_top_pm_new();
+  import "DPI-C" function void cgf_top_pm_free(input chandle pm);
+  import "DPI-C" function void cgf_top_pm_push(
+    input chandle pm,
+    input bit [511:0] sent,
+    input bit [511:0] received
+  );
+  import "DPI-C" function int cgf_top_pm_block(
+    input chandle pm,
+    input int block,
+    output int ones,
+    output int zeros
+  );
+
+  // Reverting events of a directed case in the reference decoder (cgf_top_case.c)
+  import "DPI-C" function void cgf_top_case_clear();
+  import "DPI-C" function void cgf_top_case_add(
+    input int row,
+    input int col
+  );
+  import "DPI-C" function int cgf_top_case_run(input int reverting);
+  import "DPI-C" function int cgf_top_case_events(input int kind);
+
+  typedef enum int {
+    CASE_UNDOS,
+    CASE_RECORDS,
+    CASE_FULL_GROUPS,
+    CASE_TURNOVERS,
+    CASE_LAST_VETOES,
+    CASE_MARKS,
+    CASE_FLIPS,
+    CASE_UNCORR,
+    CASE_DIFFERS
+  } case_event_e;
+
   // Block landmarks in line words from the block's first word
   localparam int BLOCK_LAST_INPUT = 11 * CGF_FRAME_WORDS + 252;
   localparam longint BLOCK_LINE_BITS = longint'(CGF_BLK_WORDS) * CGF_WORD;
@@ -72,9 +108,15 @@ package cgf_top_pkg;
     longint words;
     longint next_cycle;
     longint last_cycle;
+    longint early_words;
+    longint late_words;
+    bit wander;
+    int offset;
+    int target;
+    longint last_nominal;
 
     function new(placement_e placement, longint unsigned place_seed, int jitter_cycles,
-                 longint unsigned jitter_seed, longint first_cycle);
+                 longint unsigned jitter_seed, longint first_cycle, bit wander_mode = 1'b0);
       bit slot[CGF_GB_PERIOD];
       int order[CGF_GB_PERIOD];
       int count = 0;
@@ -108,27 +150,51 @@ package cgf_top_pkg;
       end
 
       jitter = jitter_cycles;
+      wander = wander_mode;
+      offset = 0;
+      target = jitter;
+      last_nominal = -1;
       origin = first_cycle + jitter;
       rng = new(jitter_seed);
       words = 0;
+      early_words = 0;
+      late_words = 0;
       last_cycle = -1;
       next_cycle = place();
     endfunction
 
-    // Nominal cycle, moved by up to J while keeping order. Every eighth word moves by exactly J, so both
-    // extremes occur in every run.
+    // Nominal cycle, moved by up to J while keeping order. Every eighth word is drawn at exactly -J or +J,
+    // but a word can only move early into a gap, so -J is rarely reached.
     function longint place();
       longint nominal;
       longint at;
       int move = 0;
       nominal = origin + (words / CGF_GB_WORDS) * CGF_GB_PERIOD + word_cycle[words%CGF_GB_WORDS];
-      if (jitter > 0) begin
+      if (wander) begin
+        move = wander_step(nominal);
+      end else if (jitter > 0) begin
         if (words % 8 == 3) move = rng.range(0, 1) != 0 ? jitter : -jitter;
         else move = rng.range(-jitter, jitter);
       end
       at = nominal + move;
       if (at <= last_cycle) at = last_cycle + 1;
+      if (jitter > 0 && at == nominal - jitter) early_words++;
+      if (jitter > 0 && at == nominal + jitter) late_words++;
+      last_nominal = nominal;
       return at;
+    endfunction
+
+    // Offset that sweeps from -J to +J and back. It rises by one cycle a word and falls only into the gap
+    // before a word, so the order holds and both ends are reached in every few hundred words.
+    function int wander_step(longint nominal);
+      if (target > offset) begin
+        offset++;
+      end else if (target < offset) begin
+        int room = last_nominal < 0 ? offset - target : int'(nominal - last_nominal) - 1;
+        offset -= offset - target < room ? offset - target : room;
+      end
+      if (offset == target) target = -target;
+      return offset;
     endfunction
 
     // True when the gearbox moves a word in this cycle

@@ -35,6 +35,18 @@ module tb_cgf_term;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic presetn = 1'b1;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic [11:0] paddr = '0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
 
   logic rx_line_valid = 1'b0;
   logic [511:0] rx_line_data = '0;
@@ -56,12 +68,23 @@ module tb_cgf_term;
   logic [7:0] cfg_inj_mask_mfas = '0;
   logic [7:0] cfg_inj_mask_word = '0;
   logic [511:0] cfg_inj_mask = '0;
+  logic pm_tick = 1'b0;
   wire [31:0] sts_inj_count;
   wire sts_tx_underrun;
   wire [15:0] sts_tx_discard;
   wire sts_oof;
   wire sts_lof;
   wire sts_oom;
+  wire sts_flip_oob;
+  logic cfg_fec_mode = 1'b0;
+  logic [5:0] cfg_fec_lead = '0;
+  logic cfg_fec_commit = 1'b0;
+  logic cfg_fec_bypass = 1'b0;
+  wire sts_fec_mode_tx;
+  wire sts_fec_mode_rx;
+  wire sts_fec_pending;
+  wire [31:0] sts_rs_corrected;
+  wire [31:0] sts_rs_uncorrectable;
 
   // The first clock edge comes after rst_n falls, so every flop leaves its random state through reset
   initial begin
@@ -72,6 +95,8 @@ module tb_cgf_term;
   cgf_term_top dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .presetn          (presetn),
+      .pm_tick          (pm_tick),
       .rx_line_valid    (rx_line_valid),
       .rx_line_data     (rx_line_data),
       .tx_line_req      (tx_line_req),
@@ -84,19 +109,32 @@ module tb_cgf_term;
       .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tdata     (m_axis_tdata),
       .m_axis_tuser     (m_axis_tuser),
-      .cfg_inj_rand_en  (cfg_inj_rand_en),
-      .cfg_inj_rand_thr (cfg_inj_rand_thr),
-      .cfg_inj_mask_en  (cfg_inj_mask_en),
-      .cfg_inj_mask_mfas(cfg_inj_mask_mfas),
-      .cfg_inj_mask_word(cfg_inj_mask_word),
-      .cfg_inj_mask     (cfg_inj_mask),
-      .sts_inj_count    (sts_inj_count),
-      .sts_tx_underrun  (sts_tx_underrun),
-      .sts_tx_discard   (sts_tx_discard),
-      .sts_oof          (sts_oof),
-      .sts_lof          (sts_lof),
-      .sts_oom          (sts_oom)
+      .psel             (psel),
+      .penable          (penable),
+      .paddr            (paddr),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq)
   );
+
+  // Datapath status inside the top, which the tests follow cycle by cycle
+  assign sts_inj_count = dut.sts_inj_count;
+  assign sts_tx_underrun = dut.sts_tx_underrun;
+  assign sts_tx_discard = dut.sts_tx_discard;
+  assign sts_oof = dut.sts_oof;
+  assign sts_lof = dut.sts_lof;
+  assign sts_oom = dut.sts_oom;
+  assign sts_flip_oob = dut.sts_flip_oob;
+  assign sts_fec_mode_tx = dut.sts_fec_mode_tx;
+  assign sts_fec_mode_rx = dut.sts_fec_mode_rx;
+  assign sts_fec_pending = dut.sts_fec_pending;
+  assign sts_rs_corrected = dut.sts_rs_corrected;
+  assign sts_rs_uncorrectable = dut.sts_rs_uncorrectable;
 
   // Run controls
   string test_name = "top";
@@ -119,12 +157,67 @@ module tb_cgf_term;
   int burst_length = 0;
   int client_drop = 0;
   longint reset_word = -1;
+  // Register reset alone at this transmit line word, rst_n and presetn together at reset_word, and
+  // the line loopback from the start
+  longint preset_word = -1;
+  bit both_resets = 1'b0;
+  bit line_loop = 1'b0;
+  bit client_loop = 1'b0;
+  bit mode_reset = 1'b0;
   int expect_flagged = -1;
   bit expect_clean = 1'b0;
   bit verbose = 1'b0;
+  // Model rule set, 1 for the default reverting rules and 0 for none (CGF_RVT_* of the model)
+  int reverting = 1;
+  // Reverting events that the directed case must show in the model
+  bit expect_full_group = 1'b0;
+  bit expect_turnover = 1'b0;
+  bit expect_last_veto = 1'b0;
+  bit expect_undo = 1'b0;
+  bit expect_differs = 1'b0;
+  // Jitter as an offset sweeping between -J and +J instead of a draw per word
+  bit jitter_wander = 1'b0;
+  // No flip is ever out of bounds, so the sticky status must stay low
+  longint flip_oob_cycles = 0;
   int print_limit = 100;
   // With a bit offset, time each info word from the line word that completes its aligned word instead
   // of the one that holds its first lane (a diagnostic switch, not used by the committed tests)
+
+  // FEC mode requests (block, mode, lead), bypass over receive blocks, errored announcement bytes per block
+  localparam int COMMIT_SLOT = 600;
+  localparam int STATUS_SLOT = 100;
+  localparam int STATUS_WORD = 1000;
+  localparam int R5_WORDS = 1076;
+  localparam int FROW_BYTES = CGF_ROW_LANES * CGF_LANE / 8;
+  localparam int WORD_BYTES = CGF_WORD / 8;
+  localparam int RS_WAYS = 16;
+  int commit_block[4];
+  int commit_mode[4];
+  int commit_lead[4];
+  bit commit_done[4];
+  int commit_refused = 0;
+  int expect_refused = 0;
+  int ann_last_value = -1;
+  int ann_last_frames = 0;
+  int bypass_first = -1;
+  int bypass_last = -1;
+  int ann_errors = 0;
+  int expect_switches = -1;
+  bit expect_rs_8_9 = 1'b0;
+  cgf_rng ann_rng;
+  bit ann_hit[CGF_BLK_FRAMES];
+  int ann_sent[longint];
+  int ann_errored = 0;
+  int tx_block_mode[longint];
+  longint fec_rx_word = -1;
+  int rx_mode_last = 0;
+  int rx_switches = 0;
+  int mode_checks = 0;
+  longint first_rs_block = -1;
+  int r5_flagged = 0;
+  int r5_after_flagged = 0;
+  bit fec_tally = 1'b0;
+  int cw_errors[longint];
 
   // Directed case, array positions
   int case_row[$];
@@ -189,6 +282,35 @@ module tb_cgf_term;
   int latency_max = -1;
   int latency_blocks = 0;
   longint release_to_accept = -1;
+
+  // Every block result of the monitor is compared with the errors put on that block's code bits by
+  // the channel and the injector, split by received value, and with the model's flip counts
+  bit pm_check = 1'b0;
+  int pm_tick_period = 0;
+  chandle pm_errors;
+  bit [15:0] inj_state = 16'hACE1;
+  longint inj_words = 0;
+  longint inj_bits = 0;
+  bit [511:0] pm_received[$];
+  bit [511:0] inj_expect[$];
+  longint pm_result_cycle = -1;
+  longint pm_last_out_cycle = -1;
+  int pm_delay_min = 1 << 30;
+  int pm_delay_max = -1;
+  longint pm_last_out = -1;
+  bit pm_taken[longint];
+  int pm_results = 0;
+  int pm_compared = 0;
+  longint pm_ones = 0;
+  longint pm_zeros = 0;
+  longint pm_blk_ones = 0;
+  longint pm_blk_zeros = 0;
+  longint pm_blk_count = 0;
+  longint pm_lat_ones_sum = 0;
+  longint pm_lat_zeros_sum = 0;
+  longint pm_lat_blocks_sum = 0;
+  int pm_ticks = 0;
+
 
   // Word-level failures stop printing after print_limit, run-level ones always print
   task automatic fail(input string message, input bit loud = 1'b0);
@@ -257,10 +379,24 @@ module tb_cgf_term;
     void'($value$plusargs("burst_length=%d", burst_length));
     void'($value$plusargs("client_drop=%d", client_drop));
     void'($value$plusargs("reset_word=%d", reset_word));
+    void'($value$plusargs("preset_word=%d", preset_word));
+    both_resets = $test$plusargs("both_resets");
+    line_loop = $test$plusargs("line_loop");
+    client_loop = $test$plusargs("client_loop");
+    mode_reset = $test$plusargs("mode_reset");
     void'($value$plusargs("expect_flagged=%d", expect_flagged));
     expect_clean = $test$plusargs("expect_clean");
     verbose = $test$plusargs("verbose");
+    void'($value$plusargs("reverting=%d", reverting));
+    expect_full_group = $test$plusargs("expect_full_group");
+    expect_turnover = $test$plusargs("expect_turnover");
+    expect_last_veto = $test$plusargs("expect_last_veto");
+    expect_undo = $test$plusargs("expect_undo");
+    expect_differs = $test$plusargs("expect_differs");
+    jitter_wander = $test$plusargs("jitter_wander");
     void'($value$plusargs("print_limit=%d", print_limit));
+    read_fec_args();
+    fec_tally = commit_block[0] >= 0;
     if (ber_last < 0) ber_last = last_block;
     if (offset < 0 || offset > 511) $fatal(1, "FAIL: offset %0d outside 0..511", offset);
     if (jitter > CGF_JITTER) $fatal(1, "FAIL: jitter %0d above CGF_JITTER", jitter);
@@ -290,6 +426,31 @@ module tb_cgf_term;
     if (case_row.size() == 0) $fatal(1, "FAIL: case file %s holds no positions", case_file);
   endtask
 
+  // The case alone through the reference decoder, so a change of the model rules that takes away the
+  // events a test was built for fails the test instead of leaving it checking nothing
+  task automatic check_case();
+    int flagged;
+    if (case_file == "") return;
+    cgf_top_case_clear();
+    foreach (case_row[i]) cgf_top_case_add(case_row[i], case_col[i]);
+    flagged = cgf_top_case_run(reverting);
+    $display(
+        "%s case: %0d undos, %0d tentative records, %0d full groups, %0d record turnovers, %0d vetoes in the last pass, %0d marks, %0d flips, flagged %0d, differs with reverting off %0d",
+        test_name, cgf_top_case_events(CASE_UNDOS), cgf_top_case_events(CASE_RECORDS),
+        cgf_top_case_events(CASE_FULL_GROUPS), cgf_top_case_events(CASE_TURNOVERS),
+        cgf_top_case_events(CASE_LAST_VETOES), cgf_top_case_events(CASE_MARKS),
+        cgf_top_case_events(CASE_FLIPS), flagged, cgf_top_case_events(CASE_DIFFERS));
+    if (expect_full_group && cgf_top_case_events(CASE_FULL_GROUPS) == 0)
+      fail("case has no column group with three undos and three new flips in every lane", 1'b1);
+    if (expect_turnover && cgf_top_case_events(CASE_TURNOVERS) == 0)
+      fail("case has no group whose new records are written while its old ones are undone", 1'b1);
+    if (expect_last_veto && cgf_top_case_events(CASE_LAST_VETOES) == 0)
+      fail("case has no column vetoed in the last column pass", 1'b1);
+    if (expect_undo && cgf_top_case_events(CASE_UNDOS) == 0) fail("case has no undo", 1'b1);
+    if (expect_differs && cgf_top_case_events(CASE_DIFFERS) == 0)
+      fail("case decodes the same with reverting off", 1'b1);
+  endtask
+
   // Fresh models for a run or for the traffic after a reset
   task automatic start_epoch();
     if (model_tx != null) cgf_dpi_tx_free(model_tx);
@@ -297,8 +458,9 @@ module tb_cgf_term;
     if (raw_rx != null) cgf_top_raw_free(raw_rx);
     if (chan != null) cgf_dpi_chan_free(chan);
     model_tx = cgf_dpi_tx_new();
-    model_rx = cgf_dpi_rx_new(0, 7);
+    model_rx = cgf_dpi_rx_new(reverting, 7);
     raw_rx = cgf_top_raw_new();
+    pm_epoch();
     chan = cgf_dpi_chan_new(seed, 0.0);
     if (burst_start >= 0 && burst_length > 0)
       cgf_dpi_chan_burst(chan, burst_start, burst_length, 1);
@@ -377,6 +539,7 @@ module tb_cgf_term;
       injected += CGF_FAS_BITS;
     end
 
+    fec_channel(line, hit);
     cgf_dpi_rx_push(model_rx, hit);
     cgf_top_raw_push(raw_rx, hit);
     while (cgf_dpi_rx_pop(
@@ -407,6 +570,63 @@ module tb_cgf_term;
       raw_words++;
     end
     link.push_back(hit);
+    pm_received.push_back(hit);
+  endtask
+
+  // Client loopback state: the far-end transmitter, the receive words in output order and the
+  // place in them of the next word the framer must take
+  chandle far_tx = null;
+  longint far_slot = 0;
+  bit [512:0] rx_history[$];
+  longint rx_history_base = 0;
+  longint loop_next = -1;
+  longint loop_words = 0;
+  bit loop_xfer_prev = 1'b0;
+
+  function automatic bit [511:0] far_line();
+    bit [511:0] line;
+    if (far_tx == null) far_tx = cgf_dpi_tx_new();
+    while (cgf_dpi_tx_pop(far_tx, line) == 0) begin
+      bit [511:0] word = client_word(seed + 404, far_slot);
+      int slot = int'(far_slot % CGF_FRAME_INFO_WORDS);
+      void'(cgf_dpi_tx_push(far_tx, word, slot == 0));
+      if (slot == 0) word[511-:56] = {CGF_FAS, 8'(far_slot / CGF_FRAME_INFO_WORDS)};
+      if (slot == 0) word[CGF_WORD-1-8*CGF_ANN_BYTE-:8] = 8'h3F;
+      sent_data[far_slot] = word;
+      far_slot++;
+    end
+    return line;
+  endfunction
+
+  // A slot of the framer in client loopback. Once a frame-start word from the receive side is in
+  // slot 0, every slot must carry the next receive word, so the loop runs at full rate.
+  task automatic loop_slot(input bit [511:0] word, input int slot);
+    bit [511:0] mask = '1;
+    mask[511-:56] = '0;
+      if (slot == 0) mask[CGF_WORD-1-8*CGF_ANN_BYTE-:8] = '0;
+    if (loop_next < 0 && slot == 0 && (word & mask) != 0) begin
+      foreach (rx_history[i])
+        if (rx_history[i][512] && (rx_history[i][511:0] & mask) == (word & mask)) begin
+          loop_next = rx_history_base + i;
+          break;
+        end
+    end
+    if (loop_next < 0) return;
+    if (loop_next - rx_history_base >= rx_history.size()) begin
+      fail($sformatf("client loopback slot %0d ahead of the receive words", tx_slot));
+      return;
+    end
+    begin
+      bit [512:0] want = rx_history[loop_next-rx_history_base];
+      if (want[512] != (slot == 0) || (want[511:0] & (slot == 0 ? mask : '1)) != (word & (slot == 0 ? mask : '1)))
+        fail($sformatf("client loopback slot %0d does not carry receive word %0d", tx_slot, loop_next));
+    end
+    loop_next++;
+    loop_words++;
+    while (rx_history.size() > 0 && rx_history_base < loop_next - 1) begin
+      void'(rx_history.pop_front());
+      rx_history_base++;
+    end
   endtask
 
   // Transmit side: requests, client transfers, line words
@@ -414,9 +634,21 @@ module tb_cgf_term;
     bit [511:0] model_line;
 
     req_history[cycle%REQ_HISTORY] = tx_line_req && rst_n;
-    if (!rst_n) return;
+    if (!rst_n || (mode_reset && epoch > 0)) return;
 
-    if (s_axis_tready) begin
+    if (client_loop) begin
+      if (dut.txf_info_valid && !loop_xfer_prev) underrun_seen = 1'b1;
+      loop_xfer_prev = dut.loop_s_tvalid && dut.loop_s_tready;
+      if (dut.txf_info_valid) begin
+        int slot = int'(tx_slot % CGF_FRAME_INFO_WORDS);
+        if (first_tready < 0) first_tready = cycle - 1;
+        xfer_cycle[tx_slot] = cycle - 1;
+        void'(cgf_dpi_tx_push(model_tx, dut.txf_info_data, slot == 0));
+        fec_tx_pushed(tx_slot);
+        loop_slot(dut.txf_info_data, slot);
+        tx_slot++;
+      end
+    end else if (s_axis_tready) begin
       bit [511:0] word = s_axis_tvalid ? s_axis_tdata : '0;
       int slot = int'(tx_slot % CGF_FRAME_INFO_WORDS);
       if (first_tready < 0) first_tready = cycle;
@@ -428,7 +660,9 @@ module tb_cgf_term;
         underrun_seen = 1'b1;
       end
       void'(cgf_dpi_tx_push(model_tx, word, slot == 0));
+      fec_tx_pushed(tx_slot);
       if (slot == 0) word[511-:56] = {CGF_FAS, 8'(tx_slot / CGF_FRAME_INFO_WORDS)};
+      if (slot == 0) word[CGF_WORD-1-8*CGF_ANN_BYTE-:8] = 8'(ann_sent[tx_slot/CGF_FRAME_INFO_WORDS]);
       sent_data[tx_slot] = word;
       tx_slot++;
     end
@@ -468,7 +702,9 @@ module tb_cgf_term;
         end
       end
       dut_tx_words.push_back(tx_line_data);
-      channel_word(tx_line_data);
+      inj_expect.push_back(inj_word());
+      channel_word(client_loop ? far_line() : tx_line_data);
+      if (line_loop) loop_rx(cycle);
       tx_words++;
       tx_answered++;
     end else if (first_accept >= 0 && cycle - CGF_D_TX >= first_accept &&
@@ -481,12 +717,14 @@ module tb_cgf_term;
     while (dut_tx_words.size() > 0 && model_tx_words.size() > 0) begin
       bit [511:0] seen = dut_tx_words.pop_front();
       bit [511:0] want = model_tx_words.pop_front();
-      if (seen != want)
+      bit [511:0] inj = inj_expect.size() > 0 ? inj_expect.pop_front() : '0;
+      if (pm_received.size() > 0) cgf_top_pm_push(pm_errors, want, pm_received.pop_front());
+      if (seen != (want ^ inj))
         fail($sformatf(
              "tx line word %0d differs from the model, first at bit %0d",
              tx_compared,
              first_diff(
-                 seen, want
+                 seen, want ^ inj
              )
              ));
       tx_compared++;
@@ -558,14 +796,20 @@ module tb_cgf_term;
 
     stats[key].out_words++;
     if (user[1]) stats[key].flagged++;
+    fec_word(n, user[1]);
     if (user[2]) stats[key].oof_words++;
     stats[key].dut_flips += $countones(data ^ raw_data[n]);
     stats[key].model_flips += $countones(exp_data[n] ^ raw_data[n]);
     if (sent_data.exists(n)) stats[key].residual += $countones(data ^ sent_data[n]);
     words_checked++;
 
+    if (n % CGF_BLK_INFO_WORDS == CGF_BLK_INFO_WORDS - 1) begin
+      pm_last_out = key;
+      pm_last_out_cycle = cycle;
+    end
     if (n % CGF_BLK_INFO_WORDS == 0) begin
       stats[key].first_out = cycle;
+      fec_block_out(block);
       if (stats[key].last_in >= 0) begin
         int latency = int'(cycle - stats[key].last_in);
         latency_blocks++;
@@ -610,7 +854,8 @@ module tb_cgf_term;
       forget(lost.n);
     end
 
-    if (!m_axis_tvalid) return;
+    if (!m_axis_tvalid || !rst_n) return;
+    if (client_loop) rx_history.push_back({m_axis_tuser[0], m_axis_tdata});
     if (pending.size() > 0 && pending[0].due == cycle) begin
       pending_t hit = pending.pop_front();
       if (acquiring && m_axis_tuser[2]) begin
@@ -628,10 +873,35 @@ module tb_cgf_term;
     end
   endtask
 
+  // Receive side timing in line loopback, from the transmit line word that leaves in cycle at
+  task automatic loop_rx(input longint at);
+    int lane;
+    int slot = frame_word_slot(int'(rx_words % CGF_FRAME_WORDS), lane);
+    if (slot >= 0) begin
+      pending_t due;
+      due.due = at + CGF_D_RX;
+      due.n   = (rx_words / CGF_FRAME_WORDS) * CGF_FRAME_INFO_WORDS + slot;
+      pending.push_back(due);
+    end
+    if (rx_words >= BLOCK_LAST_INPUT && (rx_words - BLOCK_LAST_INPUT) % CGF_BLK_WORDS == 0) begin
+      longint key = key_of((rx_words - BLOCK_LAST_INPUT) / CGF_BLK_WORDS);
+      touch_stats(key);
+      stats[key].last_in = at;
+    end
+    rx_words++;
+    void'(link.pop_front());
+  endtask
+
   // Receive line word for the next cycle, with the bit offset applied after the link
   task automatic drive_rx(input longint at);
     bit opens = rx_gearbox.period_start();
     bit [511:0] word;
+    if (line_loop) begin
+      for (int k = 0; k < 8; k++) word[64*k+:64] = filler_rng.next();
+      rx_line_valid <= word[0];
+      rx_line_data  <= word;
+      return;
+    end
     if (!rx_gearbox.tick(at)) begin
       rx_line_valid <= 1'b0;
       return;
@@ -709,8 +979,694 @@ module tb_cgf_term;
   function automatic bit run_done();
     longint key = key_of(last_block);
     if (reset_word >= 0 && epoch == 0) return 1'b0;
+    if (pm_check && !pm_taken.exists(key) && class_of(last_block) == CLASS_DECODED) return 1'b0;
+    if (pm_check && cycle < pm_result_cycle + 2) return 1'b0;
     return stats.exists(key) && stats[key].out_words + stats[key].oof_words >= CGF_BLK_INFO_WORDS;
   endfunction
+
+  // FEC mode changes, bypass and RS counts
+
+  // Commit and bypass points, away from block starts so the model and the design agree on the block
+  function automatic bit bypass_of(input longint block);
+    return bypass_first >= 0 && block >= bypass_first && block <= bypass_last;
+  endfunction
+
+  task automatic read_fec_args();
+    string text;
+    string names[4] = '{"commit_a=%s", "commit_b=%s", "commit_c=%s", "commit_d=%s"};
+    foreach (commit_block[i]) begin
+      commit_block[i] = -1;
+      if ($value$plusargs(
+              names[i], text
+          ) && $sscanf(
+              text, "%d,%d,%d", commit_block[i], commit_mode[i], commit_lead[i]
+          ) != 3)
+        $fatal(1, "FAIL: commit %s is not block,mode,lead", text);
+    end
+    void'($value$plusargs("bypass_first=%d", bypass_first));
+    void'($value$plusargs("bypass_last=%d", bypass_last));
+    void'($value$plusargs("ann_errors=%d", ann_errors));
+    void'($value$plusargs("expect_switches=%d", expect_switches));
+    void'($value$plusargs("expect_refused=%d", expect_refused));
+    if ($value$plusargs(
+            "ann_last=%s", text
+        ) && $sscanf(
+            text, "%d,%d", ann_last_value, ann_last_frames
+        ) != 2)
+      $fatal(1, "FAIL: ann_last %s is not value,frames", text);
+    expect_rs_8_9 = $test$plusargs("expect_rs_8_9");
+    if (ann_errors < 0 || ann_errors > CGF_BLK_FRAMES)
+      $fatal(1, "FAIL: ann_errors %0d outside 0..8", ann_errors);
+    ann_rng = new(seed + 404);
+  endtask
+
+  // Model side of the transmitter after each pushed slot
+  task automatic fec_tx_pushed(input longint n);
+    longint frame = n / CGF_FRAME_INFO_WORDS;
+    longint block = frame / CGF_BLK_FRAMES;
+    int slot = int'(n % CGF_BLK_INFO_WORDS);
+    if (n % CGF_FRAME_INFO_WORDS == 0) ann_sent[frame] = cgf_dpi_tx_announce(model_tx);
+    if (slot == 0) tx_block_mode[block] = cgf_dpi_tx_mode(model_tx);
+    if (slot == STATUS_SLOT) begin
+      mode_checks++;
+      if (sts_fec_mode_tx != 1'(tx_block_mode[block]) || sts_fec_pending != 1'(cgf_dpi_tx_pending(
+              model_tx
+          )))
+        fail($sformatf(
+             "tx block %0d: sts_fec_mode_tx %0b sts_fec_pending %0b, model mode %0d pending %0d",
+             block,
+             sts_fec_mode_tx,
+             sts_fec_pending,
+             tx_block_mode[block],
+             cgf_dpi_tx_pending(
+                 model_tx
+             )
+             ));
+    end
+  endtask
+
+  // Line word on its way to the receiver: bypass plan of the model, announcement errors, error tally
+  task automatic fec_channel(input bit [511:0] line, inout bit [511:0] hit);
+    longint frame = tx_words / CGF_FRAME_WORDS;
+    int fi = int'(frame % CGF_BLK_FRAMES);
+    int in_frame = int'(tx_words % CGF_FRAME_WORDS);
+    bit [511:0] diff;
+
+    if (tx_words % CGF_BLK_WORDS == 0) begin
+      cgf_dpi_rx_bypass(model_rx, int'(bypass_of(tx_words / CGF_BLK_WORDS)));
+      foreach (ann_hit[i]) ann_hit[i] = 1'b0;
+      for (int i = 0; i < ann_errors; i++) begin
+        int f = ann_rng.range(0, CGF_BLK_FRAMES - 1);
+        if (ann_hit[f]) i--;
+        else ann_hit[f] = 1'b1;
+      end
+    end
+
+    // The last announcing block (d = 1) can have its first frames overwritten with one value instead
+    if (in_frame == 0 && ann_last_value >= 0 && fi < ann_last_frames && ann_sent.exists(
+            frame
+        ) && ann_sent[frame] % 64 == 1) begin
+      bit [7:0] flip = 8'(ann_sent[frame] ^ ann_last_value);
+      hit[CGF_WORD-1-8*CGF_ANN_BYTE-:8] ^= flip;
+      injected += $countones(flip);
+      ann_errored++;
+    end else if (in_frame == 0 && ann_hit[fi] && ann_sent.exists(
+            frame
+        ) && ann_sent[frame] % 64 != 63) begin
+      bit [7:0] flip = 8'(ann_rng.range(1, 255));
+      hit[CGF_WORD-1-8*CGF_ANN_BYTE-:8] ^= flip;
+      injected += $countones(flip);
+      ann_errored++;
+    end
+
+    if (!fec_tally) return;
+    diff = line ^ hit;
+    for (int k = 0; k < WORD_BYTES; k++) begin
+      if (diff[CGF_WORD-1-8*k-:8] != 0) begin
+        int at = in_frame * WORD_BYTES + k;
+        longint frow = frame * CGF_FRAME_ROWS + at / FROW_BYTES;
+        longint key = frow * RS_WAYS + (at % FROW_BYTES) % RS_WAYS;
+        if (cw_errors.exists(key)) cw_errors[key]++;
+        else cw_errors[key] = 1;
+      end
+    end
+  endtask
+
+  // Requests, the bypass port and the receive mode, once per cycle
+  task automatic drive_fec();
+    cfg_fec_commit <= 1'b0;
+    foreach (commit_block[i]) begin
+      if (commit_block[i] >= 0 && !commit_done[i] && rst_n &&
+          tx_slot == longint'(commit_block[i]) * CGF_BLK_INFO_WORDS + COMMIT_SLOT) begin
+        cfg_fec_commit <= 1'b1;
+        cfg_fec_mode   <= 1'(commit_mode[i]);
+        cfg_fec_lead   <= 6'(commit_lead[i]);
+        if (cgf_dpi_tx_request(model_tx, commit_mode[i], commit_lead[i]) != 0) begin
+          commit_refused++;
+          $display("%s request of block %0d (mode %0d, lead %0d) is to be ignored", test_name,
+                   commit_block[i], commit_mode[i], commit_lead[i]);
+        end
+        commit_done[i] = 1'b1;
+      end
+    end
+
+    if (!rx_locked || rx_words == fec_rx_word || rx_words % CGF_BLK_WORDS != STATUS_WORD) return;
+    fec_rx_word = rx_words;
+    begin
+      longint block = rx_words / CGF_BLK_WORDS;
+      int mode;
+      int bypass;
+      int corrected;
+      int uncorr;
+      int vote_mode;
+      int vote_dist;
+      int vote_count;
+      cfg_fec_bypass <= bypass_of(block + 1);
+      if (block < 2) return;
+      if (cgf_dpi_rx_block_status(
+              model_rx,
+              int'(block),
+              mode,
+              bypass,
+              corrected,
+              uncorr,
+              vote_mode,
+              vote_dist,
+              vote_count
+          ) != 0)
+        fail($sformatf("model has no status for received block %0d", block));
+      if (mode != tx_block_mode[block])
+        fail($sformatf(
+             "model receiver in mode %0d on block %0d, sent in mode %0d",
+             mode,
+             block,
+             tx_block_mode[block]
+             ), 1'b1);
+      if (sts_fec_mode_rx != 1'(mode))
+        fail($sformatf(
+             "rx block %0d: sts_fec_mode_rx %0b, model mode %0d", block, sts_fec_mode_rx, mode));
+      if (block > 2 && mode != rx_mode_last) begin
+        if (mode == 1 && first_rs_block < 0) first_rs_block = block;
+        rx_switches++;
+        $display("%s receiver switched to mode %0d at block %0d (sent in mode %0d from block %0d)",
+                 test_name, mode, block, tx_block_mode[block], block);
+      end
+      rx_mode_last = mode;
+      mode_checks++;
+    end
+  endtask
+
+  // RS counts of every block before this one are in the counters before its first word leaves
+  task automatic fec_block_out(input longint block);
+    longint corrected = 0;
+    longint uncorr = 0;
+    fec_model_counts(0, block - 1, corrected, uncorr);
+    if (longint'(sts_rs_corrected) < corrected || longint'(sts_rs_uncorrectable) < uncorr)
+      fail($sformatf(
+           "block %0d out with sts_rs_corrected %0d and sts_rs_uncorrectable %0d, model %0d and %0d before it",
+           block,
+           sts_rs_corrected,
+           sts_rs_uncorrectable,
+           corrected,
+           uncorr
+           ));
+  endtask
+
+  task automatic fec_word(input longint n, input bit flagged);
+    longint block = n / CGF_BLK_INFO_WORDS;
+    if (block != first_rs_block) return;
+    if (n % CGF_BLK_INFO_WORDS < R5_WORDS) r5_flagged += flagged;
+    else r5_after_flagged += flagged;
+  endtask
+
+  task automatic fec_model_counts(input longint first, input longint last, inout longint corrected,
+                                  inout longint uncorr);
+    for (longint b = first; b <= last; b++) begin
+      int mode;
+      int bypass;
+      int c;
+      int u;
+      int vote_mode;
+      int vote_dist;
+      int vote_count;
+      if (cgf_dpi_rx_block_status(
+              model_rx, int'(b), mode, bypass, c, u, vote_mode, vote_dist, vote_count
+          ) != 0)
+        continue;
+      corrected += c;
+      uncorr += u;
+    end
+  endtask
+
+  task automatic fec_report();
+    longint corrected = 0;
+    longint uncorr = 0;
+    longint tail_corrected = 0;
+    longint tail_uncorr = 0;
+    int started = cgf_dpi_rx_started(model_rx);
+    int with_8 = 0;
+    int with_9 = 0;
+    int above_9 = 0;
+
+    fec_model_counts(0, last_block, corrected, uncorr);
+    fec_model_counts(last_block + 1, started - 1, tail_corrected, tail_uncorr);
+    if (tail_corrected != 0 || tail_uncorr != 0)
+      fail($sformatf(
+           "RS counts in blocks after block %0d, so the counters cannot be compared", last_block),
+           1'b1);
+    if (longint'(sts_rs_corrected) != corrected || longint'(sts_rs_uncorrectable) != uncorr)
+      fail($sformatf(
+           "sts_rs_corrected %0d and sts_rs_uncorrectable %0d, model %0d and %0d",
+           sts_rs_corrected,
+           sts_rs_uncorrectable,
+           corrected,
+           uncorr
+           ), 1'b1);
+
+    // Byte errors per RS-decoded codeword
+    foreach (cw_errors[key]) begin
+      longint frow = key / RS_WAYS;
+      longint block = frow / CGF_BLK_FROWS;
+      int mode;
+      int prev_mode;
+      int bypass;
+      int c;
+      int u;
+      int vote_mode;
+      int vote_dist;
+      int vote_count;
+      if (block < 1 || block > last_block) continue;
+      void'(cgf_dpi_rx_block_status(
+          model_rx, int'(block) - 1, prev_mode, bypass, c, u, vote_mode, vote_dist, vote_count
+      ));
+      void'(cgf_dpi_rx_block_status(
+          model_rx, int'(block), mode, bypass, c, u, vote_mode, vote_dist, vote_count
+      ));
+      if (mode != 1 || (frow % CGF_BLK_FROWS < CGF_PAR_LAG && prev_mode != 1)) continue;
+      if (cw_errors[key] == 8) with_8++;
+      if (cw_errors[key] == 9) with_9++;
+      if (cw_errors[key] > 9) above_9++;
+    end
+
+    $display(
+        "%s fec: %0d mode checks, %0d receive switches, %0d announcement bytes errored, rs corrected %0d uncorrectable %0d",
+        test_name, mode_checks, rx_switches, ann_errored, sts_rs_corrected, sts_rs_uncorrectable);
+    if (fec_tally)
+      $display(
+          "%s rs codewords with 8 byte errors %0d, with 9 %0d, with more %0d",
+          test_name,
+          with_8,
+          with_9,
+          above_9
+      );
+    if (first_rs_block >= 0)
+      $display(
+          "%s first RS block %0d: %0d of info words 0..%0d flagged, %0d after them",
+          test_name,
+          first_rs_block,
+          r5_flagged,
+          R5_WORDS - 1,
+          r5_after_flagged
+      );
+    if (expect_rs_8_9 && (with_8 == 0 || with_9 == 0))
+      fail("the run has no RS codeword with 8 or none with 9 byte errors", 1'b1);
+    if (expect_switches >= 0 && rx_switches != expect_switches)
+      fail($sformatf("%0d receive switches, expected %0d", rx_switches, expect_switches), 1'b1);
+    if (first_rs_block >= 0 && r5_flagged != R5_WORDS)
+      fail($sformatf("%0d of the %0d words of frame rows 0..17 flagged", r5_flagged, R5_WORDS),
+           1'b1);
+    foreach (commit_block[i])
+      if (commit_block[i] >= 0 && !commit_done[i])
+        fail($sformatf("request of block %0d never made", commit_block[i]), 1'b1);
+    if (commit_refused != expect_refused)
+      fail($sformatf("%0d requests ignored, expected %0d", commit_refused, expect_refused), 1'b1);
+  endtask
+
+  // Corrected-bit counters
+
+  task automatic pm_args();
+    int value;
+    int bits = 0;
+    int mfas = 0;
+    int word = 0;
+    cgf_rng mask_rng;
+    pm_check = $test$plusargs("pm_check");
+    void'($value$plusargs("pm_tick_period=%d", pm_tick_period));
+    if ($value$plusargs("inj_rand_thr=%h", value)) begin
+      cfg_inj_rand_en  = 1'b1;
+      cfg_inj_rand_thr = 16'(value);
+    end
+    if ($value$plusargs("inj_mask_bits=%d", bits)) begin
+      void'($value$plusargs("inj_mask_mfas=%d", mfas));
+      void'($value$plusargs("inj_mask_word=%d", word));
+      mask_rng = new(seed + 404);
+      while ($countones(cfg_inj_mask) < bits) cfg_inj_mask[mask_rng.range(0, CGF_WORD - 1)] = 1'b1;
+      cfg_inj_mask_en   = 1'b1;
+      cfg_inj_mask_mfas = 8'(mfas);
+      cfg_inj_mask_word = 8'(word);
+    end
+  endtask
+
+  task automatic pm_epoch();
+    if (pm_errors != null) cgf_top_pm_free(pm_errors);
+    pm_errors = cgf_top_pm_new();
+    inj_state = 16'hACE1;
+    inj_words = 0;
+    inj_bits = 0;
+    pm_received.delete();
+    inj_expect.delete();
+    pm_last_out = -1;
+  endtask
+
+  function automatic bit [15:0] inj_step(input bit [15:0] state, input int steps);
+    for (int i = 0; i < steps; i++) state = {state[14:0], state[15] ^ state[13] ^ state[12] ^ state[10]};
+    return state;
+  endfunction
+
+  // Injector pattern of the next line word, by the rules of the interface page
+  function automatic bit [511:0] inj_word();
+    bit [511:0] pattern = '0;
+    bit [15:0] draw = inj_step(inj_state, 16);
+    inj_state = inj_step(draw, 16);
+    if (cfg_inj_rand_en && draw < cfg_inj_rand_thr) pattern[inj_state[8:0]] = 1'b1;
+    if (cfg_inj_mask_en && (inj_words / CGF_FRAME_WORDS) % 256 == cfg_inj_mask_mfas &&
+        inj_words % CGF_FRAME_WORDS == cfg_inj_mask_word)
+      pattern ^= cfg_inj_mask;
+    inj_words++;
+    inj_bits += $countones(pattern);
+    return pattern;
+  endfunction
+
+  // A block result belongs to the last block read out, because it comes about 1,160 cycles after
+  // that block's info word 1911 and a block takes more than 1,912 cycles to read out
+  task automatic sample_pm();
+    longint block;
+    int ones;
+    int zeros;
+    int want_ones;
+    int want_zeros;
+    if (dut.u_pm.pm_lat_valid) begin
+      pm_lat_ones_sum += dut.u_pm.pm_lat_ones;
+      pm_lat_zeros_sum += dut.u_pm.pm_lat_zeros;
+      pm_lat_blocks_sum += dut.u_pm.pm_lat_blocks;
+      pm_ticks++;
+    end
+    if (!dut.u_pm.pm_blk_valid_q) return;
+    pm_results++;
+    pm_result_cycle = cycle;
+    ones  = int'(dut.u_pm.pm_blk_ones_q);
+    zeros = int'(dut.u_pm.pm_blk_zeros_q);
+    if (dut.u_pm.pm_blk_decoded_q) begin
+      pm_blk_ones += ones;
+      pm_blk_zeros += zeros;
+      pm_blk_count++;
+    end
+    if (!pm_check) return;
+    if (pm_last_out < 0 || pm_taken.exists(pm_last_out)) begin
+      fail("monitor block result with no new block read out", 1'b1);
+      return;
+    end
+    pm_taken[pm_last_out] = 1'b1;
+    block = pm_last_out % BLOCK_KEY;
+    if (cycle - pm_last_out_cycle < pm_delay_min) pm_delay_min = int'(cycle - pm_last_out_cycle);
+    if (cycle - pm_last_out_cycle > pm_delay_max) pm_delay_max = int'(cycle - pm_last_out_cycle);
+    if (!dut.u_pm.pm_blk_decoded_q) begin
+      if (class_of(block) == CLASS_DECODED) fail($sformatf("block %0d counted as not decoded", block));
+      return;
+    end
+    if (dut.u_pm.pm_blk_uncorr_q != (stats[pm_last_out].model_uncorr != 0) ||
+        ones != stats[pm_last_out].model_ones || zeros != stats[pm_last_out].model_zeros)
+      fail($sformatf(
+           "block %0d: corrected ones %0d zeros %0d uncorrectable %0b, model %0d %0d %0d",
+           block,
+           ones,
+           zeros,
+           dut.u_pm.pm_blk_uncorr_q,
+           stats[pm_last_out].model_ones,
+           stats[pm_last_out].model_zeros,
+           stats[pm_last_out].model_uncorr
+           ));
+    if (dut.u_pm.pm_blk_uncorr_q) return;
+    if (cgf_top_pm_block(pm_errors, int'(block), want_ones, want_zeros) == 0) begin
+      fail($sformatf("block %0d: errors on its code bits not all sent yet", block));
+    end else if (ones != want_ones || zeros != want_zeros) begin
+      fail($sformatf(
+           "block %0d: corrected ones %0d zeros %0d, injected on received ones %0d zeros %0d",
+           block,
+           ones,
+           zeros,
+           want_ones,
+           want_zeros
+           ));
+    end else begin
+      pm_compared++;
+      pm_ones += ones;
+      pm_zeros += zeros;
+    end
+  endtask
+
+  // Every block from 1 on that must decode has its counts compared, and the latched intervals plus
+  // the open one add up to the block results
+  task automatic pm_report();
+    int due = 0;
+    if (!pm_check) return;
+    for (int block = 1; block <= last_block; block++) begin
+      longint key = key_of(block);
+      if (class_of(block) != CLASS_DECODED) continue;
+      due++;
+      if (!pm_taken.exists(key)) fail($sformatf("block %0d has no monitor result", block), 1'b1);
+    end
+    if (pm_lat_ones_sum + dut.u_pm.pm_ones_q != pm_blk_ones ||
+        pm_lat_zeros_sum + dut.u_pm.pm_zeros_q != pm_blk_zeros ||
+        pm_lat_blocks_sum + dut.u_pm.pm_blocks_q != pm_blk_count)
+      fail($sformatf(
+           "latched counters over %0d ticks and the open interval give %0d ones %0d zeros %0d blocks, results %0d %0d %0d",
+           pm_ticks,
+           pm_lat_ones_sum + dut.u_pm.pm_ones_q,
+           pm_lat_zeros_sum + dut.u_pm.pm_zeros_q,
+           pm_lat_blocks_sum + dut.u_pm.pm_blocks_q,
+           pm_blk_ones,
+           pm_blk_zeros,
+           pm_blk_count
+           ), 1'b1);
+    if (pm_compared == 0) fail("no block counts compared", 1'b1);
+    $display(
+        "%s corrected bits: %0d of %0d blocks equal to the injected errors, %0d ones and %0d zeros, %0d injector bits, %0d ticks, result %0d..%0d cycles after word 1911",
+        test_name, pm_compared, due, pm_ones, pm_zeros, inj_bits, pm_ticks, pm_delay_min, pm_delay_max);
+  endtask
+
+  // Register port. The cfg_* variables are the tests' view of the controls, and every change is
+  // copied into its register through the queue below. Reads wait in the same queue.
+  localparam int REG_ID = 'h000;
+  localparam int REG_SCRATCH = 'h004;
+  localparam int REG_FEC_CTRL = 'h008;
+  localparam int REG_FEC_CMD = 'h00C;
+  localparam int REG_LOOP_CTRL = 'h010;
+  localparam int REG_INJ_CTRL = 'h014;
+  localparam int REG_INJ_THR = 'h018;
+  localparam int REG_INJ_MASK0 = 'h040;
+  localparam int REG_STATUS = 'h080;
+  localparam int REG_INT_STATUS = 'h090;
+  localparam int REG_INT_ENABLE = 'h094;
+  localparam logic [31:0] ID_VALUE = 32'h4347_4601;
+  localparam logic [31:0] SCRATCH_VALUE = 32'h5CA7_C4ED;
+  localparam int INTS = 13;
+
+  typedef struct {
+    bit write;
+    int addr;
+    logic [31:0] data;
+    int tag;
+  } apb_op_t;
+
+  apb_op_t apb_queue[$];
+  apb_op_t apb_op;
+  bit apb_busy = 1'b0;
+  int apb_tags = 0;
+  logic [31:0] apb_data[int];
+  bit apb_slverr[int];
+  longint apb_start[int];
+  logic [31:0] reg_image[int];
+  int commit_tags[$];
+  bit preset_level = 1'b1;
+
+  function automatic int apb_push(input bit write, input int addr, input logic [31:0] data);
+    apb_op_t op;
+    op.write = write;
+    op.addr  = addr;
+    op.data  = data;
+    op.tag   = apb_tags++;
+    apb_queue.push_back(op);
+    return op.tag;
+  endfunction
+
+  function automatic void image(input int addr, input logic [31:0] value);
+    if (!reg_image.exists(addr) || reg_image[addr] !== value) begin
+      reg_image[addr] = value;
+      void'(apb_push(1'b1, addr, value));
+    end
+  endfunction
+
+  // What the registers hold after presetn
+  function automatic void reset_images();
+    reg_image.delete();
+    reg_image[REG_FEC_CTRL] = 32'h0000_2000;
+    reg_image[REG_INJ_CTRL] = '0;
+    reg_image[REG_INJ_THR]  = '0;
+    for (int n = 0; n < 16; n++) reg_image[REG_INJ_MASK0+4*n] = '0;
+  endfunction
+
+  task automatic apb_mirror();
+    image(REG_INJ_CTRL, {cfg_inj_mask_word, cfg_inj_mask_mfas, 14'd0, cfg_inj_mask_en, cfg_inj_rand_en});
+    image(REG_INJ_THR, {16'd0, cfg_inj_rand_thr});
+    for (int n = 0; n < 16; n++) image(REG_INJ_MASK0 + 4 * n, cfg_inj_mask[511-32*n-:32]);
+    image(REG_FEC_CTRL, {15'd0, cfg_fec_bypass, 2'd0, cfg_fec_lead, 7'd0, cfg_fec_mode});
+    if (cfg_fec_commit) commit_tags.push_back(apb_push(1'b1, REG_FEC_CMD, 32'h1));
+  endtask
+
+  // One step of the APB master per cycle. A transfer in flight when presetn falls is lost.
+  task automatic apb_step();
+    if (!preset_level) begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      if (apb_busy) fail($sformatf("register access to 0x%03x cut by presetn", apb_op.addr));
+      apb_busy = 1'b0;
+      return;
+    end
+    if (psel && penable) begin
+      if (!pready) begin
+        status_prev = status_now();
+        return;
+      end
+      apb_data[apb_op.tag]   = prdata;
+      apb_slverr[apb_op.tag] = pslverr;
+      apb_reference[apb_op.tag] = reg_reference(apb_op.addr);
+      if (pslverr && apb_op.write && apb_op.addr != REG_FEC_CMD)
+        fail($sformatf("register write to 0x%03x refused", apb_op.addr));
+      apb_busy = 1'b0;
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      status_prev = status_now();
+      return;
+    end
+    if (psel) begin
+      penable <= 1'b1;
+      status_prev = status_now();
+      return;
+    end
+    if (apb_queue.size() == 0) begin
+      status_prev = status_now();
+      return;
+    end
+    apb_op = apb_queue.pop_front();
+    apb_busy = 1'b1;
+    apb_start[apb_op.tag] = cycle;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    paddr   <= 12'(apb_op.addr);
+    pwrite  <= apb_op.write;
+    pwdata  <= apb_op.write ? apb_op.data : '0;
+    pstrb   <= apb_op.write ? 4'hF : 4'h0;
+    status_prev = status_now();
+  endtask
+
+  logic [31:0] status_prev = '0;
+  logic [31:0] apb_reference[int];
+  int final_reads[$];
+  localparam int FINAL_READS[13] = '{
+      REG_STATUS, 'h01C, 'h084, 'h088, 'h08C, 'h100, 'h104, 'h108, 'h10C, 'h110, 'h114, 'h118, 'h11C
+  };
+
+  function automatic logic [31:0] status_now();
+    return {21'd0, sts_fec_pending, sts_fec_mode_rx, sts_fec_mode_tx, 1'b0, dut.u_csr.sts_flip_oob, sts_tx_underrun, dut.pm_sf, dut.pm_sd, sts_oom,
+            sts_lof, sts_oof};
+  endfunction
+
+  function automatic logic [31:0] reg_reference(input int addr);
+    case (addr)
+      REG_STATUS: return status_prev;
+      'h01C: return sts_inj_count;
+      'h084: return 32'(sts_tx_discard);
+      'h088: return sts_rs_corrected;
+      'h08C: return sts_rs_uncorrectable;
+      'h100: return dut.pm_lat_ones;
+      'h104: return dut.pm_lat_zeros;
+      'h108: return dut.pm_lat_blocks;
+      'h10C: return dut.pm_lat_uncorr;
+      'h110: return dut.pm_lat_rs_symbols;
+      'h114: return dut.pm_lat_rs_corr;
+      'h118: return dut.pm_lat_rs_uncorr;
+      'h11C: return dut.pm_lat_rs_rows;
+      default: return 'x;
+    endcase
+  endfunction
+
+  // A read answered as expected
+  task automatic check_read(input int tag, input logic [31:0] want, input string what);
+    if (tag < 0) return;
+    if (!apb_data.exists(tag)) fail($sformatf("%s: register read not answered", what), 1'b1);
+    else if (apb_slverr[tag] || apb_data[tag] !== want)
+      fail($sformatf("%s: read 0x%08x (pslverr %0b), expected 0x%08x", what, apb_data[tag],
+                     apb_slverr[tag], want), 1'b1);
+  endtask
+
+  // Interrupt events by the rules of the register table, from the datapath status inside the top.
+  // The register side's own hold windows, whose cycles test-csr checks, freeze the samples and
+  // the events here as they do in the register file.
+  wire [INTS-1:0] int_source;
+  wire [31:0] int_count[2];
+  logic [INTS-1:0] int_source_q = 13'h0005;
+  logic [31:0] int_count_q[2];
+  logic [INTS-1:0] int_expect = '0;
+  logic int_xfer_q = 1'b0;
+
+  assign int_source[0] = sts_oof;
+  assign int_source[1] = sts_lof;
+  assign int_source[2] = sts_oom;
+  assign int_source[3] = dut.itr_blk_done && dut.itr_blk_decoded && dut.itr_blk_uncorr;
+  assign int_source[4] = dut.u_csr.sts_sd;
+  assign int_source[5] = dut.u_csr.sts_sf;
+  assign int_source[6] = dut.txf_info_valid && !int_xfer_q;
+  assign int_source[7] = 1'b0;
+  assign int_source[8] = dut.u_csr.sts_flip_oob;
+  assign int_source[9] = sts_fec_mode_tx;
+  assign int_source[10] = sts_fec_mode_rx;
+  assign int_count[1] = sts_rs_uncorrectable;
+  assign int_source[11] = 1'b0;
+  assign int_source[12] = dut.u_csr.pm_lat_valid;
+  assign int_count[0] = 32'(sts_tx_discard);
+
+  always @(posedge clk) begin
+    int_xfer_q <= dut.loop_s_tvalid && dut.loop_s_tready;
+    if (!rst_n && !presetn) begin
+      int_source_q <= 13'h0005;
+      int_count_q  <= '{32'd0, 32'd0};
+      int_expect   <= '0;
+    end else if (!dut.u_csr.csr_dp_hold) begin
+      logic [INTS-1:0] events;
+      int_source_q <= int_source;
+      int_count_q  <= int_count;
+      events = int_source & ~int_source_q;
+      events[3] = int_source[3];
+      events[6] = int_source[6];
+      events[12] = int_source[12];
+      events[9] = int_source[9] ^ int_source_q[9];
+      events[10] = int_source[10] ^ int_source_q[10];
+      events[7] = int_count[0] != int_count_q[0];
+      events[11] = int_count[1] != int_count_q[1];
+      if (!dut.u_csr.csr_reg_rst_n) int_expect <= '0;
+      else if (!dut.u_csr.csr_reg_hold) int_expect <= int_expect | events;
+    end else if (!dut.u_csr.csr_reg_rst_n) begin
+      int_expect <= '0;
+    end
+  end
+
+  longint preset_cycle = -1;
+  int mode_stage = 0;
+  int mode_tag = -1;
+  longint mode_cycle = -1;
+  int mode_checked = 0;
+
+  task automatic check_mode(input int tag, input bit mode, input string what);
+    logic [31:0] value = apb_data[tag];
+    if (apb_slverr[tag] || value[8] !== mode || value[9] !== mode || value[10] !== 1'b0)
+      fail($sformatf("STATUS 0x%08x %s, expected both modes %0d and nothing pending", value, what, mode), 1'b1);
+    if (sts_fec_mode_tx !== mode || sts_fec_mode_rx !== mode)
+      fail($sformatf("active modes tx %0b rx %0b %s, expected %0d", sts_fec_mode_tx, sts_fec_mode_rx, what, mode),
+           1'b1);
+    mode_checked++;
+    $display("%s modes %s: STATUS 0x%08x", test_name, what, value);
+  endtask
+  longint preset_release = -1;
+  int after_reset_tag = -1;
+  int after_preset_tag = -1;
+  int id_tag = -1;
+  int final_tag = -1;
+  longint final_cycle = -1;
+  logic [INTS-1:0] final_expect_issue = '0;
+  logic [INTS-1:0] final_expect_answer = '0;
+  bit final_answered = 1'b0;
+  bit final_irq = 1'b0;
 
   // Summary
   task automatic report();
@@ -719,6 +1675,14 @@ module tb_cgf_term;
     longint dut_flips = 0;
     longint residual = 0;
     int flagged_blocks = 0;
+
+    // The mode test ends in the second reset, so only the checks made so far count
+    if (mode_reset) begin
+      if (mode_checked != 2) fail($sformatf("%0d of 2 mode checks made", mode_checked), 1'b1);
+      if (errors == 0) $display("PASS: %s (%0d words checked before the resets)", test_name, words_checked);
+      else $display("FAIL: %s (%0d failed checks, %0d words checked)", test_name, errors, words_checked);
+      return;
+    end
 
     foreach (stats[key]) begin
       longint block = key % BLOCK_KEY;
@@ -767,13 +1731,18 @@ module tb_cgf_term;
            sts_tx_underrun,
            underrun_seen ? "an underrun" : "no underrun"
            ), 1'b1);
-    if (sts_tx_discard != 0)
+    if (!client_loop && sts_tx_discard != 0)
       fail($sformatf("sts_tx_discard %0d with every frame start in place", sts_tx_discard), 1'b1);
-    if (sts_inj_count != 0)
-      fail($sformatf("sts_inj_count %0d with the injector off", sts_inj_count), 1'b1);
+    if (flip_oob_cycles != 0)
+      fail($sformatf("sts_flip_oob high in %0d cycles", flip_oob_cycles), 1'b1);
+    if (sts_inj_count != 32'(inj_bits))
+      fail($sformatf("sts_inj_count %0d, the injector flipped %0d bits", sts_inj_count, inj_bits), 1'b1);
     if (latency_blocks < 2)
       fail($sformatf("block latency measured on %0d blocks only", latency_blocks), 1'b1);
     if (enc_words == 0) fail("no encoder latency measured", 1'b1);
+    if (jitter_wander && jitter > 0 && (tx_gearbox.early_words == 0 || tx_gearbox.late_words == 0 ||
+                       rx_gearbox.early_words == 0 || rx_gearbox.late_words == 0))
+      fail($sformatf("jitter %0d not reached at both ends on both gearboxes", jitter), 1'b1);
 
     $display("%s rx delay: %0d words, each out CGF_D_RX = %0d cycles after its first lane",
              test_name, words_checked, CGF_D_RX);
@@ -783,11 +1752,39 @@ module tb_cgf_term;
         "%s encoder latency: %0d cycles on %0d words (limit %0d), first request taken %0d cycles after rst_n release",
         test_name, enc_latency, enc_words, ENC_LATENCY_LIMIT, release_to_accept);
     $display(
+        "%s tx requests: %0d answered CGF_D_TX = %0d cycles later, jitter %0d, %0d words at -J and %0d at +J (rx %0d and %0d)",
+        test_name, tx_answered, CGF_D_TX, jitter, tx_gearbox.early_words, tx_gearbox.late_words,
+        rx_gearbox.early_words, rx_gearbox.late_words);
+    $display(
         "%s words: %0d checked, %0d blocks of %0d words, %0d out of frame while acquiring, %0d lost to the reset",
         test_name, words_checked, blocks, CGF_BLK_INFO_WORDS, words_oof_acquire, words_lost_reset);
     $display(
         "%s flips: dut %0d, model %0d on info bits, %0d residual, %0d blocks flagged, %0d errors injected",
         test_name, dut_flips, model_flips, residual, flagged_blocks, injected);
+    fec_report();
+    pm_report();
+    check_read(after_reset_tag, both_resets ? 32'h0 : SCRATCH_VALUE, "SCRATCH in the first cycle after rst_n");
+    check_read(after_preset_tag, 32'h0, "SCRATCH in the first cycle after presetn");
+    check_read(id_tag, ID_VALUE, "ID after presetn");
+    if (client_loop) begin
+      if (loop_words < 2 * CGF_FRAME_INFO_WORDS)
+        fail($sformatf("client loopback carried %0d words in step", loop_words), 1'b1);
+      $display("%s client loopback: %0d receive words sent on in step", test_name, loop_words);
+    end
+    foreach (final_reads[i])
+      check_read(final_reads[i], apb_reference.exists(final_reads[i]) ? apb_reference[final_reads[i]] : 'x,
+                 $sformatf("register 0x%03x at the end of the run", FINAL_READS[i]));
+    if (!final_answered) begin
+      fail("INT_STATUS not read at the end of the run", 1'b1);
+    end else begin
+      logic [31:0] seen = apb_data[final_tag];
+      if ((final_expect_issue & ~seen[INTS-1:0]) != 0 || (seen[INTS-1:0] & ~final_expect_answer) != 0 ||
+          seen[31:INTS] != 0)
+        fail($sformatf("INT_STATUS 0x%04x, expected 0x%04x", seen, final_expect_issue), 1'b1);
+      if (final_irq != (seen != 0)) fail($sformatf("irq %0b with INT_STATUS 0x%04x", final_irq, seen), 1'b1);
+      $display("%s interrupts: INT_STATUS 0x%04x, irq %0b", test_name, seen, final_irq);
+    end
+
     if (errors == 0)
       $display(
           "PASS: %s (%0d words, %0d tx line words checked)", test_name, words_checked, tx_compared
@@ -798,10 +1795,15 @@ module tb_cgf_term;
 
   initial begin
     #1 rst_n = 1'b0;
+    presetn = 1'b0;
+    preset_level = 1'b0;
+    reset_images();
     read_args();
+    pm_args();
     read_case();
-    tx_gearbox = new(placement, place_seed, jitter, seed + 101, 2);
-    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2);
+    check_case();
+    tx_gearbox = new(placement, place_seed, jitter, seed + 101, 2, jitter_wander);
+    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2, jitter_wander);
     filler_rng = new(seed + 303);
     start_epoch();
 
@@ -812,14 +1814,58 @@ module tb_cgf_term;
       // Sample this cycle. A reset that is low from time zero has given the flops no edge, so in
       // simulation they take it only at the first clock edge. The ports are watched from then on.
       if (cycle > 1) begin
-        if (!rst_n) check_quiet();
+        if (!rst_n && cycle >= reset_cycle + 2) check_quiet();
         sample_tx();
         sample_rx();
+        sample_pm();
+        if (sts_flip_oob) flip_oob_cycles++;
       end
-      if (run_done()) break;
+      // The run ends once INT_STATUS has been read, and irq is taken in the cycle after the answer
+      if (final_answered) begin
+        final_irq = irq;
+        break;
+      end
+      if (run_done() && final_tag < 0) begin
+        foreach (FINAL_READS[i]) final_reads.push_back(apb_push(1'b0, FINAL_READS[i], '0));
+        final_tag = apb_push(1'b0, REG_INT_STATUS, '0);
+        final_cycle = cycle;
+        final_expect_issue = int_expect;
+      end
+      if (final_tag >= 0 && apb_data.exists(final_tag)) begin
+        final_answered = 1'b1;
+        final_expect_answer = int_expect;
+      end
+      if (final_tag >= 0 && cycle > final_cycle + 200) break;
       if (cycle > watchdog) begin
         fail($sformatf("watchdog at %0d cycles", watchdog), 1'b1);
         break;
+      end
+
+      // Register side out of reset first, so that its controls are in place before the datapath
+      if (!preset_level && epoch == 0 && preset_cycle < 0 && cycle == 2) begin
+        presetn <= 1'b1;
+        preset_level = 1'b1;
+        void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
+        void'(apb_push(1'b1, REG_SCRATCH, SCRATCH_VALUE));
+        if (line_loop) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h1));
+        if (client_loop) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h2));
+      end
+
+      // Register reset alone in mid-traffic, with reads queued for the first cycle after release
+      if (preset_level && preset_word >= 0 && preset_cycle < 0 && tx_words == preset_word) begin
+        presetn <= 1'b0;
+        preset_level = 1'b0;
+        preset_cycle = cycle + 1;
+        reset_images();
+      end
+      if (!preset_level && preset_cycle >= 0 && preset_release < 0 && cycle >= preset_cycle + RESET_CYCLES) begin
+        presetn <= 1'b1;
+        preset_level = 1'b1;
+        preset_release = cycle + 1;
+        after_preset_tag = apb_push(1'b0, REG_SCRATCH, '0);
+        id_tag = apb_push(1'b0, REG_ID, '0);
+        void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
+        if (line_loop) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h1));
       end
 
       // Reset in mid-traffic
@@ -829,6 +1875,11 @@ module tb_cgf_term;
         release_cycle = -1;
         epoch = 1;
         start_epoch();
+        if (both_resets) begin
+          presetn <= 1'b0;
+          preset_level = 1'b0;
+          reset_images();
+        end
       end
 
       // Release at the start of a gearbox period, so requests and line words come in the first cycles
@@ -836,13 +1887,54 @@ module tb_cgf_term;
           tx_gearbox.next_cycle == cycle + 1) begin
         rst_n <= 1'b1;
         release_cycle = cycle + 1;
+        if (epoch > 0 && !preset_level) begin
+          presetn <= 1'b1;
+          preset_level = 1'b1;
+          end
+        if (epoch > 0) begin
+          after_reset_tag = apb_push(1'b0, REG_SCRATCH, '0);
+          if (both_resets) void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
+          if (line_loop && both_resets) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h1));
+        end
         if (verbose) $display("rst_n released in cycle %0d", release_cycle);
       end
 
+      // RS kept by rst_n alone, then super-FEC after both resets, and the run ends there
+      if (mode_reset) begin
+        if (mode_stage == 0 && epoch > 0 && release_cycle >= 0 && cycle >= release_cycle + 8) begin
+          mode_tag   = apb_push(1'b0, REG_STATUS, '0);
+          mode_stage = 1;
+        end else if (mode_stage == 1 && apb_data.exists(mode_tag)) begin
+          check_mode(mode_tag, 1'b1, "after rst_n alone");
+          rst_n   <= 1'b0;
+          presetn <= 1'b0;
+          preset_level = 1'b0;
+          reset_images();
+          mode_cycle = cycle;
+          mode_stage = 2;
+        end else if (mode_stage == 2 && cycle >= mode_cycle + RESET_CYCLES) begin
+          rst_n   <= 1'b1;
+          presetn <= 1'b1;
+          preset_level = 1'b1;
+          mode_cycle = cycle;
+          mode_stage = 3;
+        end else if (mode_stage == 3 && cycle >= mode_cycle + 8) begin
+          mode_tag   = apb_push(1'b0, REG_STATUS, '0);
+          mode_stage = 4;
+        end else if (mode_stage == 4 && apb_data.exists(mode_tag)) begin
+          check_mode(mode_tag, 1'b0, "after both resets");
+          break;
+        end
+      end
+
       // Drive the next cycle
+      if (preset_level) apb_mirror();
+      apb_step();
       tx_line_req <= tx_gearbox.tick(cycle + 1);
       drive_client();
       drive_rx(cycle + 1);
+      drive_fec();
+      pm_tick <= pm_tick_period > 0 && (cycle + 1) % pm_tick_period == 0;
     end
 
     report();

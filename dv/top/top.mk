@@ -8,7 +8,7 @@ TOP_DUT ?= -f rtl/cgf_term.f
 TOP_CHECKERS ?= $(wildcard dv/checkers/cgf_*_chk.sv)
 TOP_TB := $(TOP_DIR)/cgf_top_pkg.sv $(TOP_DIR)/tb_cgf_term.sv
 TOP_C := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c cgf_model_dpi.c) \
-	$(TOP_DIR)/cgf_top_dpi.c
+	$(TOP_DIR)/cgf_top_dpi.c $(TOP_DIR)/cgf_top_case.c $(TOP_DIR)/cgf_top_pm.c
 TOP_CASES := dv/tests/cases
 
 # Threshold of the model's 2,000 seeded blocks (3.76e-3, the same with reverting on or off at seven
@@ -19,7 +19,9 @@ TOP_BER_SEED ?= 1
 
 # One plusarg set per test, each with its own seed
 TOP_TESTS := clean-spread clean-short clean-long clean-random clean-random-b ber-threshold ber-above \
-	dead-pattern checks-on-checks lof-mid-block reset-first-cycle jitter burst-underrun offset
+	dead-pattern checks-on-checks lof-mid-block reset-first-cycle jitter burst-underrun offset \
+	four-error-row dead-pattern-revert revert-full-group revert-turnover revert-veto jitter-short jitter-long \
+	jitter-wander
 TOP_ARGS_clean-spread := +seed=1 +placement=spread +expect_clean +expect_flagged=0
 TOP_ARGS_clean-short := +seed=2 +placement=short +expect_clean +expect_flagged=0
 TOP_ARGS_clean-long := +seed=3 +placement=long +expect_clean +expect_flagged=0
@@ -40,26 +42,97 @@ TOP_ARGS_jitter := +seed=11 +placement=random +place_seed=13 +jitter=32 +ber=2.0
 TOP_ARGS_burst-underrun := +seed=12 +placement=spread +burst_start=1144480 +burst_length=64 +client_drop=50
 TOP_ARGS_offset := +seed=14 +placement=random +place_seed=15 +offset=137 +ber=2.0e-3 +blocks=2
 
-.PHONY: test-top top-2000
+# Reverting cases. Each test first checks in the model that its case still shows the events it was built
+# for, with the rule set the testbench compares against.
+TOP_ARGS_four-error-row := +seed=20 +placement=random +place_seed=17 +case=$(TOP_CASES)/top_revert_4err.txt \
+	+case_block=1 +expect_clean +expect_flagged=0 +expect_undo +expect_differs
+TOP_ARGS_dead-pattern-revert := +seed=21 +placement=short +case=$(TOP_CASES)/top_dead_4x4_revert.txt \
+	+case_block=1 +expect_flagged=1 +expect_last_veto +expect_differs
+TOP_ARGS_revert-full-group := +seed=15 +placement=spread +case=$(TOP_CASES)/top_revert_full_group.txt \
+	+case_block=1 +expect_flagged=1 +expect_full_group
+TOP_ARGS_revert-turnover := +seed=16 +placement=random +place_seed=16 \
+	+case=$(TOP_CASES)/top_revert_turnover.txt +case_block=1 +expect_flagged=1 +expect_turnover
+TOP_ARGS_revert-veto := +seed=17 +placement=long +case=$(TOP_CASES)/top_revert_veto.txt +case_block=2 \
+	+blocks=3 +expect_flagged=1 +expect_last_veto +expect_differs
 
-$(TOP_BIN): $(TOP_TB) $(TOP_C) $(filter-out -f,$(TOP_DUT)) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS)
+# Both gearboxes swept between -J and +J (J = 32) at the two bunched placements and a random one
+TOP_ARGS_jitter-short := +seed=18 +placement=short +jitter=32 +jitter_wander +ber=2.0e-3 +blocks=2
+TOP_ARGS_jitter-long := +seed=19 +placement=long +jitter=32 +jitter_wander +ber=2.0e-3 +blocks=2
+TOP_ARGS_jitter-wander := +seed=22 +placement=random +place_seed=18 +jitter=32 +jitter_wander +ber=2.0e-3 \
+	+blocks=3
+
+# FEC mode changes. A commit (block, mode, lead) is made at info slot 600 of its block, so a lead of 32
+# blocks requested in block 0 switches at block 33. Errors run only up to a block before the last one, so
+# the RS counters can be compared with the model once the run ends. ann_last (value, frames) overwrites
+# byte 13 of the first frames of each block that announces d = 1: a 4 to 4 split, d = 0 and reserved mode 2
+# must all leave the earlier schedule in place.
+TOP_RS_BER ?= 2.0e-3
+TOP_TESTS += rs-ber mode-sf-rs mode-rs-sf lead-62 commit-ignored
+TOP_ARGS_rs-ber := +seed=31 +placement=random +place_seed=31 +commit_a=0,1,32 +ber=$(TOP_RS_BER) \
+	+ber_seed=31 +ber_first=33 +ber_last=36 +blocks=38 +bypass_first=35 +bypass_last=35 \
+	+expect_rs_8_9 +expect_switches=1
+TOP_ARGS_mode-sf-rs := +seed=32 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=32 \
+	+ber_first=30 +ber_last=35 +blocks=37 +bypass_first=31 +bypass_last=31 +ann_errors=3 +ann_last=69,4 \
+	+expect_switches=1
+TOP_ARGS_mode-rs-sf := +seed=33 +placement=short +commit_a=0,1,32 +commit_b=34,0,32 +ber=$(TOP_RS_BER) \
+	+ber_seed=33 +ber_first=64 +ber_last=69 +blocks=71 +ann_errors=3 +ann_last=0,8 +expect_switches=2
+TOP_ARGS_lead-62 := +seed=34 +placement=long +commit_a=0,1,62 +ber=$(TOP_RS_BER) +ber_seed=34 +ber_first=61 \
+	+ber_last=64 +blocks=66 +ann_errors=3 +ann_last=129,8 +expect_switches=1
+# Leads of 20 and 63 are ignored, 32 is taken at block 3, and a commit while it is pending is ignored
+TOP_ARGS_commit-ignored := +seed=35 +placement=random +place_seed=35 +commit_a=0,1,20 +commit_b=1,1,63 \
+	+commit_c=2,1,32 +commit_d=4,0,40 +blocks=8 +expect_refused=3 +expect_switches=0
+
+# Corrected-bit counters at the threshold BER with the injector on top of the channel errors: random
+# hits on about one line word in 64, and a 16-bit mask on line word 59 of MFAS 17, which holds info
+# lanes of block 2 and column parity of block 1. Every block's counts are compared as it finishes.
+TOP_TESTS += pm-random pm-mask
+TOP_ARGS_pm-random := +seed=41 +placement=random +place_seed=41 +ber=$(TOP_BER_THRESHOLD) \
+	+ber_seed=$(TOP_BER_SEED) +blocks=3 +expect_clean +pm_check +inj_rand_thr=0400 +pm_tick_period=5000
+TOP_ARGS_pm-mask := +seed=42 +placement=spread +ber=$(TOP_BER_THRESHOLD) +ber_seed=$(TOP_BER_SEED) \
+	+blocks=3 +expect_clean +pm_check +inj_mask_bits=16 +inj_mask_mfas=17 +inj_mask_word=59 \
+	+pm_tick_period=7000
+
+# Register file at the top. presetn alone at line word 5,580 (traffic must go on untouched), both
+# resets there, the two loopbacks from the start at the full gearbox rate, and the active mode kept
+# by rst_n alone in RS mode with a change announced, then cleared by both resets. mode-preset is
+# mode-rs-sf's change back to super-FEC with presetn alone at block 40, in the announcement.
+TOP_TESTS += preset-alone both-resets line-loop client-loop mode-reset mode-preset
+TOP_ARGS_preset-alone := +seed=51 +placement=short +preset_word=5580 +blocks=3 +expect_clean
+TOP_ARGS_both-resets := +seed=52 +placement=short +reset_word=5580 +both_resets +blocks=2 +expect_clean
+TOP_ARGS_line-loop := +seed=53 +placement=short +line_loop +blocks=3 +expect_clean +expect_flagged=0
+TOP_ARGS_client-loop := +seed=54 +placement=random +place_seed=54 +client_loop +blocks=3 +expect_clean \
+	+expect_flagged=0
+TOP_ARGS_mode-reset := +seed=55 +placement=spread +commit_a=0,1,32 +commit_b=34,0,32 +reset_word=73440 \
+	+mode_reset +blocks=38
+TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,32 +commit_b=34,0,32 \
+	+preset_word=81600 +blocks=70 +expect_switches=2
+
+.PHONY: test-top top-2000 top-cases
+
+$(TOP_BIN): $(TOP_TB) $(TOP_C) $(TOP_DIR)/cgf_top_case.h $(filter-out -f,$(TOP_DUT)) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS)
 	@mkdir -p $(TOP_OUT)/obj
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model \
 	  --top-module tb_cgf_term -Mdir $(TOP_OUT)/obj -o Vtb_cgf_term \
-	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/$(TOP_DIR)" \
 	  $(TOP_DUT) $(TOP_CHECKERS) $(TOP_TB) $(TOP_C) \
 	  > $(TOP_OUT)/build.log 2>&1 || (tail -40 $(TOP_OUT)/build.log; exit 1)
 
-# Every test runs from random initial state. A failing test fails the target after all have run.
+# Every test runs from random initial state, each as its own target so that make -j runs them side by
+# side (the top-run-<test> targets are never files, so they always run). A failing test fails test-top
+# after all have run.
 top_seed = $(patsubst +seed=%,%,$(filter +seed=%,$(TOP_ARGS_$(1))))
-top_run = { $(TOP_BIN) +test=$(1) $(TOP_ARGS_$(1)) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$(1)) \
-	  > $(TOP_OUT)/$(1).log 2>&1 || echo $(1) >> $(TOP_OUT)/failed; \
-	  grep -E '^(PASS|FAIL)|^  block|^$(1) ' $(TOP_OUT)/$(1).log | head -40; }
+TOP_RUNS := $(addprefix top-run-,$(TOP_TESTS))
 
-test-top: $(TOP_BIN)
-	@rm -f $(TOP_OUT)/failed
-	@$(foreach t,$(TOP_TESTS),$(call top_run,$(t));)
-	@if [ -f $(TOP_OUT)/failed ]; then echo "test-top: FAIL ($$(tr '\n' ' ' < $(TOP_OUT)/failed))"; exit 1; fi
+top-run-%: $(TOP_BIN)
+	@rm -f $(TOP_OUT)/$*.failed
+	@$(TOP_BIN) +test=$* $(TOP_ARGS_$*) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*) \
+	  > $(TOP_OUT)/$*.log 2>&1 || touch $(TOP_OUT)/$*.failed
+	@grep -E '^(PASS|FAIL)|^  block|^$* ' $(TOP_OUT)/$*.log | head -40
+
+test-top: $(TOP_RUNS)
+	@for t in $(TOP_TESTS); do [ -f $(TOP_OUT)/$$t.failed ] && echo "test-top: FAIL $$t"; done; \
+	  n=$$(ls $(TOP_OUT)/*.failed 2>/dev/null | wc -l); \
+	  if [ "$$n" -ne 0 ]; then echo "test-top: FAIL ($$n of $(words $(TOP_TESTS)) tests)"; exit 1; fi
 	@echo "test-top: PASS ($(words $(TOP_TESTS)) tests)"
 
 # All 2,000 seeded blocks of the threshold run, outside CI
@@ -68,3 +141,15 @@ top-2000: $(TOP_BIN)
 	  +ber_seed=$(TOP_BER_SEED) +ber_first=1 +pattern_base=0 +blocks=2000 +expect_clean \
 	  +verilator+rand+reset+2 +verilator+seed+2000 | tee $(TOP_OUT)/top-2000.log
 	@grep -q '^PASS' $(TOP_OUT)/top-2000.log
+
+# Rebuilds the reverting case files in dv/tests/cases and prints their events in the model
+TOP_CASE_SRCS := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c) \
+	$(TOP_DIR)/cgf_top_case.c $(TOP_DIR)/cgf_top_build_cases.c
+TOP_CASE_BIN := $(TOP_OUT)/cgf_top_build_cases
+
+$(TOP_CASE_BIN): $(TOP_CASE_SRCS) $(TOP_DIR)/cgf_top_case.h dv/model/cgf_model.h
+	@mkdir -p $(TOP_OUT)
+	gcc -O2 -std=c99 -Wall -Wextra -Idv/model -I$(TOP_DIR) -o $@ $(TOP_CASE_SRCS) -lm
+
+top-cases: $(TOP_CASE_BIN)
+	$(TOP_CASE_BIN) $(TOP_CASES)
