@@ -191,6 +191,22 @@ with ``make synth-<unit>``.
      - ``tx_line_req`` to ``s_axis_tready``
      - 4
      - +2,177 (15 levels)
+   * - ``cgf_rxa``
+     - 53,188
+     - 6,070
+     - 0
+     - +1,854
+     - FAS shift ``rxa_shift_s3`` to the info word index ``rxa_info_index`` in the unpacker
+     - 25
+     - +1,854 (25 levels)
+   * - ``cgf_syn``
+     - 477,956
+     - 70,426
+     - 0
+     - +1,846
+     - ``syn_info_col_s1`` to the row power ``syn_pow_next_s2`` in ``cgf_syn_irow``
+     - 24
+     - +1,846 (24 levels)
    * - ``cgf_bch``
      - 327,695
      - 8,424
@@ -238,7 +254,9 @@ layout run can tell how much. For example, one enable in ``cgf_enc_col``
 Not yet run
 -----------
 
-``cgf_rxa``, ``cgf_syn`` and ``cgf_itr`` have not been synthesized on their own yet. The
-full build (``make synth``) has been started but has not finished, so there is no figure for
-it here. No layout run (``make pnr-<unit>``) and no gate-level simulation with the macro
-models have been done.
+``make synth-itr`` and ``make synth-rs`` were started but stopped by the out-of-memory
+killer while other builds shared the machine (``cgf_itr`` after 34 minutes at 7.2 GB), so
+there are no figures for them. ``cgf_rvt``, ``cgf_pm`` and ``cgf_csr`` have not been
+synthesized. The full build (``make synth``) has not finished, so there is no figure for it
+here. No layout run (``make pnr-<unit>``) and no gate-level simulation with the macro models
+have been done.
