@@ -614,7 +614,7 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - Solver success with v = 0 to 3, each failure reason
      - test-bch, test-top ber-above
    * - C3
-     - Tentative flip made firm, tentative flip reverted, correction withheld in column pass 7
+     - Tentative flip made firm, tentative flip reverted, column correction vetoed on a row zero at load, veto in column pass 7
      - test-rvt, test-top four-error-row, test-top revert-veto
    * - C4
      - Block uncorrectable, decode cut
