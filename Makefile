@@ -15,7 +15,7 @@ all: ci
 ci: lint test elab mutants
 
 # Units whose share of the mutant table runs in CI
-MUTANT_UNITS := enc txf bch rxa syn buf itr csr pm rs rvt
+MUTANT_UNITS := enc txf bch rxa syn buf itr csr pm rs rvt scr
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 

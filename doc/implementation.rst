@@ -251,6 +251,14 @@ lose a good part of that to wires and to buffering of their high-fanout enables,
 layout run can tell how much. For example, one enable in ``cgf_enc_col``
 (``enc_valid_s3``) loads all 29,790 column remainder flops.
 
+The scrambler of ``cgf_txf`` and the descrambler of ``cgf_rxa`` take their keystream from one
+combinational module, ``cgf_scr_key`` in ``rtl/scr``. From the 16-bit state at the start of a
+line word it gives the 512 key bits of the word and the state at the next word. Both come from
+matrices worked out at elaboration, so a key bit is the XOR of at most 14 state bits and a next
+state bit of at most 12. Frame word 0 gets a constant key and end state. Each unit keeps its own
+state flop and pipeline stage around the module. The ``cgf_txf`` and ``cgf_rxa`` rows above were
+measured while each unit still had its own copy of this logic, and they have not been run again.
+
 Not yet run
 -----------
 

@@ -9,6 +9,7 @@ rtl/lib/cgf_rst_sync.v
 rtl/enc/cgf_enc_row.v
 rtl/enc/cgf_enc_col.v
 rtl/enc/cgf_enc.v
+rtl/scr/cgf_scr_key.v
 rtl/txf/cgf_txf_inj.v
 rtl/txf/cgf_txf_mode.v
 rtl/txf/cgf_txf.v

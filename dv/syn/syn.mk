@@ -60,7 +60,7 @@ test-asap7-ram: $(SYNTH_OUT)/ramtest/Vtb_asap7_ram
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
 synth-%:
-	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,synth,$(SYNTH_MEM_KB))
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,synth,$(SYNTH_MEM_KB))
 	$(call sta_run,cgf_$*,$(SYNTH_OUT)/$*)
 
 # Timing again on the last netlist, after a change to the SDC or syn/sta.tcl
@@ -75,4 +75,4 @@ synth:
 
 # Stock flow to a routed block at both corners
 pnr-%:
-	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,finish,$(SYNTH_PNR_MEM_KB))
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,finish,$(SYNTH_PNR_MEM_KB))

@@ -166,64 +166,6 @@ module cgf_txf (
 
   localparam [CGF_FRAME_WORDS*TXF_PLAN_W-1:0] TXF_PLAN = txf_plan_table(0);
 
-  // Scrambler as matrices over the state at a word start. Word 0 always starts from the seed at
-  // the MFAS byte, so its key and end state are constants.
-  function automatic [CGF_WORD*TXF_SCR_BITS+TXF_SCR_BITS*TXF_SCR_BITS-1:0] txf_scr_mats;
-    input integer unused;
-    integer t;
-    integer i;
-    reg [TXF_SCR_BITS*TXF_SCR_BITS-1:0] sym;
-    reg [TXF_SCR_BITS-1:0] fresh;
-    begin
-      for (i = 0; i < TXF_SCR_BITS; i = i + 1)
-      sym[i*TXF_SCR_BITS+:TXF_SCR_BITS] = {{(TXF_SCR_BITS - 1) {1'b0}}, 1'b1} << i;
-      for (t = 0; t < CGF_WORD; t = t + 1) begin
-        txf_scr_mats[TXF_SCR_BITS*TXF_SCR_BITS+(CGF_WORD-1-t)*TXF_SCR_BITS+:TXF_SCR_BITS] =
-            sym[15*TXF_SCR_BITS+:TXF_SCR_BITS];
-        fresh = sym[15*TXF_SCR_BITS+:TXF_SCR_BITS] ^ sym[14*TXF_SCR_BITS+:TXF_SCR_BITS] ^
-            sym[12*TXF_SCR_BITS+:TXF_SCR_BITS] ^ sym[3*TXF_SCR_BITS+:TXF_SCR_BITS];
-        sym = {sym[(TXF_SCR_BITS-1)*TXF_SCR_BITS-1:0], fresh};
-      end
-      txf_scr_mats[TXF_SCR_BITS*TXF_SCR_BITS-1:0] = sym;
-    end
-  endfunction
-
-  function automatic [CGF_WORD+TXF_SCR_BITS-1:0] txf_scr_word0;
-    input integer unused;
-    integer t;
-    reg [TXF_SCR_BITS-1:0] s;
-    begin
-      s = CGF_SCR_SEED;
-      txf_scr_word0 = {(CGF_WORD + TXF_SCR_BITS) {1'b0}};
-      for (t = CGF_FAS_BITS; t < CGF_WORD; t = t + 1) begin
-        txf_scr_word0[TXF_SCR_BITS+CGF_WORD-1-t] = s[15];
-        s = {s[14:0], s[15] ^ s[14] ^ s[12] ^ s[3]};
-      end
-      txf_scr_word0[TXF_SCR_BITS-1:0] = s;
-    end
-  endfunction
-
-  localparam [CGF_WORD*TXF_SCR_BITS+TXF_SCR_BITS*TXF_SCR_BITS-1:0] TXF_SCR_MATS = txf_scr_mats(0);
-  localparam [CGF_WORD+TXF_SCR_BITS-1:0] TXF_SCR_WORD0 = txf_scr_word0(0);
-
-  function automatic [CGF_WORD-1:0] txf_scr_key;
-    input [TXF_SCR_BITS-1:0] s;
-    integer k;
-    begin
-      for (k = 0; k < CGF_WORD; k = k + 1)
-      txf_scr_key[k] = ^(TXF_SCR_MATS[TXF_SCR_BITS*TXF_SCR_BITS+k*TXF_SCR_BITS+:TXF_SCR_BITS] & s);
-    end
-  endfunction
-
-  function automatic [TXF_SCR_BITS-1:0] txf_scr_next;
-    input [TXF_SCR_BITS-1:0] s;
-    integer i;
-    begin
-      for (i = 0; i < TXF_SCR_BITS; i = i + 1)
-      txf_scr_next[i] = ^(TXF_SCR_MATS[i*TXF_SCR_BITS+:TXF_SCR_BITS] & s);
-    end
-  endfunction
-
   // Request cycle: frame position, lane plan and the client slot
   wire txf_req;
   reg [CGF_FWW-1:0] txf_word_q;
@@ -423,6 +365,8 @@ module cgf_txf (
   reg [CGF_WORD-1:0] txf_line_s3;
   reg [TXF_SCR_BITS-1:0] txf_scr_q;
   wire txf_word0_s3;
+  wire [CGF_WORD-1:0] txf_key_s3;
+  wire [TXF_SCR_BITS-1:0] txf_scr_next_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) txf_valid_s3 <= 1'b0;
@@ -437,10 +381,16 @@ module cgf_txf (
 
   assign txf_word0_s3 = txf_word_s3 == {CGF_FWW{1'b0}};
 
+  cgf_scr_key u_scr (
+      .scr_state      (txf_scr_q),
+      .scr_frame_start(txf_word0_s3),
+      .scr_key        (txf_key_s3),
+      .scr_next       (txf_scr_next_s3)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) txf_scr_q <= CGF_SCR_SEED;
-    else if (txf_valid_s3)
-      txf_scr_q <= txf_word0_s3 ? TXF_SCR_WORD0[TXF_SCR_BITS-1:0] : txf_scr_next(txf_scr_q);
+    else if (txf_valid_s3) txf_scr_q <= txf_scr_next_s3;
   end
 
   reg txf_valid_s4;
@@ -456,10 +406,7 @@ module cgf_txf (
   always @(posedge clk) begin
     txf_word_s4 <= txf_word_s3;
     txf_mfas_s4 <= txf_mfas_s3;
-    txf_line_s4 <= txf_line_s3 ^ (txf_word0_s3 ? TXF_SCR_WORD0[TXF_SCR_BITS+:CGF_WORD] :
-                                                  txf_scr_key(
-        txf_scr_q
-    ));
+    txf_line_s4 <= txf_line_s3 ^ txf_key_s3;
   end
 
   // Stage 4: injector

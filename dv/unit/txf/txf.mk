@@ -2,7 +2,7 @@
 TEST_TARGETS += test-txf
 LINT_TARGETS += lint-txf
 
-TXF_RTL := rtl/txf/cgf_txf_inj.v rtl/txf/cgf_txf_mode.v rtl/txf/cgf_txf.v
+TXF_RTL := rtl/scr/cgf_scr_key.v rtl/txf/cgf_txf_inj.v rtl/txf/cgf_txf_mode.v rtl/txf/cgf_txf.v
 TXF_TB_RTL := rtl/lib/cgf_ram_1r1w.v rtl/enc/cgf_enc_row.v rtl/enc/cgf_enc_col.v rtl/enc/cgf_enc.v $(TXF_RTL)
 TXF_MODEL_SRC := $(addprefix dv/model/,cgf_model_dpi.c cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c)
 

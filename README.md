@@ -104,4 +104,3 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. 
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc` and on `rxa_first` into the pace ring of `cgf_buf` (`make synth-enc`, `make synth-buf`). Hold repair in layout must cover them.
 - The reduced field and 16 by 16 block are built for the solvers only, so the reduced builds of `cgf_itr`, `cgf_buf` and `cgf_rvt`, the formal proofs, coverage and the bound checkers' SymbiYosys runs are not in place.
 - The CPU time of `make ci` was not measured on the last run. With 35 top tests, 30 mutants and four more units it is likely above the budget of about 100 CPU minutes, which a two-core machine needs to stay well inside the CI time limit. It must be measured and cut before the next units join.
-- The scrambler of `cgf_txf` and the descrambler of `cgf_rxa` compute the G.709 keystream twice, in two pieces of code.
