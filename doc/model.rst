@@ -122,7 +122,7 @@ A change request (``cgf_tx_request``, mode and a lead L of 32 to 62) waits for t
 
 The FEC lanes of a frame row follow the table of the interface page ("Mode control"). In an RS block, ``cgf_rs_encode_frow`` writes the parity of frame rows 18 to 31, and of rows 0 to 17 too when the block before was also RS. Rows 0 to 17 after a super-FEC block keep that block's parity stream, and rows 0 to 17 of a super-FEC block after an RS block are zero. The super-FEC encoder runs in both modes, but its parity is placed only as the table says.
 
-The receive model takes the mode and the bypass setting of a block when the block's first line word is pushed. ``cgf_rx_bypass`` sets the level that the next block start takes. Byte 13 of frame row 0 of each frame is read after descrambling and before any correction, and after frame 7 of block b the eight bytes are voted. If at least 5 of them are equal with a mode of 0 or 1 and d from 1 to 62, a switch to that mode is scheduled at block b + d, replacing any earlier schedule. The model is always in frame and in multiframe, so every frame votes.
+The receive model takes the mode and the bypass setting of a block when the block's first line word is pushed. ``cgf_rx_bypass`` sets the level that the next block start takes. Byte 13 of frame row 0 of each frame is read after descrambling and before any correction, and after frame 7 of block b the eight bytes are voted. If at least 5 of them are equal with a mode of 0 or 1 and d from 1 to 62, a switch to that mode is scheduled at block b + d, replacing any earlier schedule. An agreed byte with d = 63 schedules a switch at block b + 1 when its mode differs from the active one and otherwise drops any schedule. The model is always in frame and in multiframe, so every frame votes.
 
 In an RS block each frame row is RS decoded from its own 4080 bytes as the frame arrives, and the corrections of the information lanes are written into the stored words unless the block is in bypass. Frame rows 0 to 17 of an RS block whose previous block was super-FEC (or of block 0) are not decoded and count 16 uncorrectable codewords each. A codeword counts as corrected when the decoder fixed 1 to 8 symbols and as uncorrectable when it failed. The super-FEC decoder is not run on an RS block, whose result entry is all zero. Its words are queued at the same point as those of a super-FEC block, so the output order does not depend on the mode. A word of an RS block is flagged when one of its four lanes is in a frame row that was not decoded or holds an uncorrectable codeword. In a super-FEC block in bypass the decoder runs as usual and sets the flag, but its bitmap is not applied.
 

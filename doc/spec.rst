@@ -571,9 +571,25 @@ Both ends of a link switch on the same block. The transmitter announces the chan
 
 A change is requested with a mode and a lead L of 32 to 62 blocks, so it is announced for at least one multiframe. The transmitter takes the request at its next block start. That block carries d = L in all eight frames, the next block L-1, and so on down to 1. The block after the one with d = 1 is the switch block. It is sent in the new mode and, like every later block, announces the new mode with d = 63. A request made while another one is pending is ignored.
 
-The receiver reads the byte of every frame after descrambling and before correction, and takes a vote per received block. When at least 5 of the block's 8 frames arrived in frame and in multiframe and carry the same byte, with a mode of 0 or 1 and d from 1 to 62, the receiver schedules a switch to that mode d blocks after the voting block, counting blocks as they arrive. A later agreed vote replaces the schedule, and a block without an agreement changes nothing. The new mode applies from info word 0 of the switch block. A block with up to 3 errored announcement bytes still agrees, and one agreed block among the 32 or more before the switch is enough.
+The receiver reads the byte of every frame after descrambling and before correction, and takes a vote per received block. The vote agrees when at least 5 of the block's 8 frames arrived in frame and in multiframe and carry the same byte, with a mode of 0 or 1 and d from 1 to 63. An agreed vote acts on the receive schedule as below, and a block without an agreement changes nothing.
 
-For example, a request for RS with L = 40 taken at block 5 of a multiframe gives 0x68 in the frames of block 5, 0x67 in block 6 and 0x41 in block 12 of the next multiframe. Block 13 of that multiframe is the first RS block and announces 0x7F.
+.. list-table:: Agreed vote
+   :header-rows: 1
+
+   * - Agreed byte
+     - Action
+   * - d from 1 to 62
+     - Schedule a switch to the byte's mode d blocks after the voting block, replacing any earlier schedule.
+   * - d = 63, mode other than the active receive mode
+     - Schedule a switch to the byte's mode at the next block, as d = 1 would, replacing any earlier schedule.
+   * - d = 63, mode equal to the active receive mode
+     - Drop any schedule.
+
+Blocks are counted as they arrive, and the new mode applies from info word 0 of the switch block. A block with up to 3 errored announcement bytes still agrees, and one agreed block among the 32 or more before the switch is enough.
+
+For example, a request for RS with L = 40 taken at block 5 of a multiframe gives 0x68 in the frames of block 5, 0x67 in block 6 and 0x41 in block 12 of the next multiframe. Block 13 of that multiframe is the first RS block and announces 0x7F. Our receiver switched to RS at the start of block 13, so the 0x7F vote of that block names the active mode and does nothing.
+
+A d = 63 vote acts only when the two ends disagree, and the receiver then runs the far end's mode from the block after the vote. A receiver that is reset on a link already running RS votes 0x7F on its first agreed block and decodes RS from the block after it. When the far end drops a change that we had scheduled (a far-end datapath reset during its countdown, say), its blocks announce its old mode with d = 63. We then drop the schedule, or switch back at the next block if we had already switched alone.
 
 Super-FEC to RS. Frame rows 0 to 17 of the first RS block carry the last super-FEC block's parity stream in their FEC area, as always, and the receiver decodes it as super-FEC parity. These 18 frame rows have no RS parity and are not RS decoded. Their words (info words 0 to 1075 of the block, every word with a lane in frame rows 0 to 17) carry ``m_axis_tuser[1]``, and their 288 codewords are counted as uncorrectable.
 

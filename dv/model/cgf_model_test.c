@@ -799,9 +799,7 @@ static void test_fec_modes(void) {
     CHECK(st.rs_corrected == link.rs_expect[b][0] && st.rs_uncorr == link.rs_expect[b][1],
           "block %d RS counts %d and %d, expected %d and %d", b, st.rs_corrected, st.rs_uncorr, link.rs_expect[b][0],
           link.rs_expect[b][1]);
-    if ((ann & CGF_ANN_NONE) == CGF_ANN_NONE)
-      CHECK(st.vote_mode < 0, "block %d voted with no announcement", b);
-    else if (b == 20)
+    if (b == 20)
       CHECK(st.vote_count == 4, "block 20 vote count %d", st.vote_count);
     else
       CHECK(st.vote_mode == ann >> 6 && st.vote_dist == (ann & CGF_ANN_NONE) && st.vote_count >= CGF_VOTE_MIN,

@@ -464,7 +464,7 @@ static void rx_vote(cgf_rx *rx, long block) {
     int mode = rx->announce[i] >> 6;
     int dist = rx->announce[i] & CGF_ANN_NONE;
     int count = 0;
-    if (mode > CGF_MODE_RS || dist == 0 || dist == CGF_ANN_NONE) continue;
+    if (mode > CGF_MODE_RS || dist == 0) continue;
     for (j = 0; j < CGF_BLK_FRAMES; j++) count += rx->announce[j] == rx->announce[i];
     if (count > st->vote_count) {
       st->vote_count = count;
@@ -473,6 +473,14 @@ static void rx_vote(cgf_rx *rx, long block) {
     }
   }
   if (st->vote_count < CGF_VOTE_MIN) return;
+
+  /* no change pending at the far end: join its mode at the next block, or drop our schedule */
+  if (st->vote_dist == CGF_ANN_NONE) {
+    rx->sched_valid = st->vote_mode != rx->mode;
+    rx->sched_mode = st->vote_mode;
+    rx->sched_block = block + 1;
+    return;
+  }
   rx->sched_valid = 1;
   rx->sched_mode = st->vote_mode;
   rx->sched_block = block + st->vote_dist;

@@ -1,6 +1,8 @@
 // Receive FEC mode. We collect the announcement byte of each frame of a block from info word 0,
 // vote when the eighth frame arrives, and schedule a switch to the block that at least five
-// in-sync frames name. Mode and bypass change only at a block start and are tagged on every word.
+// in-sync frames name. An agreed byte with no change pending (d = 63) pulls us to the far end's
+// mode at the next block, or drops our schedule when we already run that mode. Mode and bypass
+// change only at a block start and are tagged on every word.
 module cgf_rxa_mode (
     clk,
     rst_n,
@@ -99,8 +101,7 @@ module cgf_rxa_mode (
       count = {COUNT_W{1'b0}};
       for (j = 0; j < CGF_BLK_FRAMES; j = j + 1)
       count = count + {{(COUNT_W - 1) {1'b0}}, mode_ok_q[j] && mode_ann_q[j] == mode_ann_q[i]};
-      valid_byte = mode_ok_q[i] && !mode_ann_q[i][7] && mode_ann_q[i][DIST_W-1:0] != {DIST_W{1'b0}} &&
-          mode_ann_q[i][DIST_W-1:0] != DIST_NONE;
+      valid_byte = mode_ok_q[i] && !mode_ann_q[i][7] && mode_ann_q[i][DIST_W-1:0] != {DIST_W{1'b0}};
       if (valid_byte && count >= VOTE_MIN) begin
         agreed = 1'b1;
         winner = winner | mode_ann_q[i];
@@ -119,6 +120,12 @@ module cgf_rxa_mode (
   wire switch_now = blk_start && mode_sched_q && mode_sched_dist_q == DIST_LAST;
   wire rs_d = switch_now ? mode_sched_rs_q : mode_rs_q;
 
+  // A d = 63 vote is weighed against the mode that this cycle's block start leaves us in,
+  // because a switch due now happens before the vote, as it does for d = 1.
+  wire vote_none = winner[DIST_W-1:0] == DIST_NONE;
+  wire vote_sched = !vote_none || winner[DIST_W] != rs_d;
+  wire [DIST_W-1:0] vote_dist = vote_none ? DIST_LAST : winner[DIST_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_sched_q      <= 1'b0;
@@ -127,9 +134,9 @@ module cgf_rxa_mode (
       mode_prev_rs_q    <= 1'b1;
     end else begin
       if (mode_vote_q && agreed) begin
-        mode_sched_q      <= 1'b1;
+        mode_sched_q      <= vote_sched;
         mode_sched_rs_q   <= winner[DIST_W];
-        mode_sched_dist_q <= winner[DIST_W-1:0];
+        mode_sched_dist_q <= vote_dist;
       end else if (switch_now) begin
         mode_sched_q <= 1'b0;
       end else if (blk_start && mode_sched_q) begin

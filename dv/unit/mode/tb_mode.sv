@@ -190,6 +190,10 @@ module tb_mode;
   int rx_switches = 0;
   int rx_votes = 0;
   int rx_no_votes = 0;
+  int rx_joins = 0;
+  int rx_cancels = 0;
+  int far_drops = 0;
+  int far_resets = 0;
   int max_bad = 3;
 
   function automatic int far_ann(int k);
@@ -222,6 +226,17 @@ module tb_mode;
     if (far_taken && far_block == far_take_block + far_lead) begin
       far_mode  = far_new_mode;
       far_taken = 0;
+    end
+    // A far-end datapath reset drops its pending change, and both its resets also return it to
+    // super-FEC
+    if (far_taken && $urandom_range(0, 99) < 3) begin
+      far_taken = 0;
+      far_drops++;
+    end
+    if ($urandom_range(0, 99) < 2) begin
+      far_taken = 0;
+      far_mode  = 0;
+      far_resets++;
     end
     if (!far_taken && $urandom_range(0, 99) < 8) begin
       far_taken = 1;
@@ -289,12 +304,24 @@ module tb_mode;
     // Vote on what was sent
     winner = -1;
     for (int i = 0; i < FRAMES; i++) begin
-      if (!ok[i] || sent[i] >= 128 || (sent[i] & 63) == 0 || (sent[i] & 63) == DIST_NONE) continue;
+      if (!ok[i] || sent[i] >= 128 || (sent[i] & 63) == 0) continue;
       count = 0;
       for (int j = 0; j < FRAMES; j++) if (ok[j] && sent[j] == sent[i]) count++;
       if (count >= VOTE_MIN) winner = sent[i];
     end
-    if (winner >= 0) begin
+    // No change pending at the far end: join its mode at the next block, or drop a stale schedule
+    if (winner >= 0 && (winner & 63) == DIST_NONE) begin
+      if (((winner >> 6) & 1) != rx_mode) begin
+        sched = 1;
+        sched_mode = (winner >> 6) & 1;
+        sched_left = 1;
+        rx_joins++;
+      end else begin
+        if (sched) rx_cancels++;
+        sched = 0;
+      end
+      rx_votes++;
+    end else if (winner >= 0) begin
       sched = 1;
       sched_mode = (winner >> 6) & 1;
       sched_left = winner & 63;
@@ -356,12 +383,18 @@ module tb_mode;
       reset_both();
       rx_mode = 0;
       rx_prev_mode = 1;
+
+      // The far end already runs RS when the receiver comes out of reset
+      far_mode = 1;
       for (int b = 0; b < 600; b++) rx_block();
       check_datapath_reset();
       for (int b = 0; b < 200; b++) rx_block();
       $display("rx: %0d blocks checked, %0d switches, %0d agreed votes, %0d blocks without a vote",
                rx_checked, rx_switches, rx_votes, rx_no_votes);
+      $display("rx: %0d joins, %0d schedules cancelled, %0d changes dropped and %0d resets at the far end",
+               rx_joins, rx_cancels, far_drops, far_resets);
       if (rx_switches < 8 || rx_no_votes < 20) fail("the receive run saw too few switches or broken votes");
+      if (rx_joins < 2 || rx_cancels < 1) fail("the receive run saw too few joins or cancelled schedules");
     end
 
     if (errors != 0 || tx_checked + rx_checked == 0)
