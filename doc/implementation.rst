@@ -259,6 +259,196 @@ state bit of at most 12. Frame word 0 gets a constant key and end state. Each un
 state flop and pipeline stage around the module. The ``cgf_txf`` and ``cgf_rxa`` rows above were
 measured while each unit still had its own copy of this logic, and they have not been run again.
 
+Reduced build
+-------------
+
+``cgf_buf`` and ``cgf_rvt`` elaborate with ```define CGF_SMALL`` and take every size from the
+include files. Only the array side of the buffer shrinks. The delay ring, the pacing RAM, the
+RS corrections and the received parity store keep their full-size frame, because the info
+words stay 512 bits wide and the block keeps its 1,912 of them. So the reduced ``cgf_buf``
+still holds three 1,912 by 540 banks, and a formal run over the buffer delay sees a
+5,800-cycle depth.
+
+.. list-table:: Sizes that change in the reduced build
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Item
+     - Full size
+     - Reduced
+   * - Array grid (``CGF_GRID``)
+     - 1,024
+     - 16
+   * - Tile (``CGF_TILE``) and banks per bitmap (``CGF_NTILE``)
+     - 32 and 32
+     - 8 and 2
+   * - Solver lanes and groups per half-pass
+     - 16 and 64
+     - 4 and 4
+   * - Bitmap bank, words by bits
+     - 32 by 1,024
+     - 2 by 64
+   * - ``cgf_rvt`` row vectors
+     - 1,024 bits
+     - 16 bits
+   * - ``cgf_rvt`` record store, words by bits
+     - 128 by 528
+     - 8 by 60
+
+The flip merger pairs two solver groups into one tile row, so the reduced tile is 8 by 8
+(twice the 4 lanes) and not 4 by 4. In the readout we replaced the full-size constants of the
+funnel (its width, the part of the second row, the last column of a one-row word) by
+expressions of the include sizes, and added a mask that drops info bits past
+``CGF_INFO_BITS``. At full size these expressions give the old values and the mask is all
+ones, so the full-size logic is unchanged. We checked this once by hand with a Yosys
+equivalence run (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of ``cgf_buf_readout``
+and ``cgf_buf_par`` at full size against their text before the change, with the RAMs as
+black boxes. Every one of the 13,270 and 8,141 equivalence points was proven. This run is not
+a make target. ``cgf_rvt`` needed no change. The received parity compares of ``cgf_buf_par``
+keep their full-size stream positions and are not valid in the reduced build.
+
+``make elab-buf-small`` and ``make elab-rvt-small`` run the structural checks of
+``syn/elab_check.ys`` on the reduced builds and are part of their unit tests. Neither
+reduced build has been synthesized or laid out.
+
+Scheduler area
+--------------
+
+``cgf_itr`` keeps the decoder state of a whole block in flops, which makes it the largest
+unit. Almost all of its logic is repeated once per syndrome entry or per crossing index, and
+it falls into five parts:
+
+- The flip-matrix decode in ``cgf_itr_flip`` turns the six events of each of the 16 lanes
+  into a 1,024-bit line and registers the 16 by 1,024 matrix.
+- The accumulator Horner steps are one constant linear map per accumulator entry, for 1,024
+  entries of 30 bits.
+- The syndrome write muxes of the 1,016 SR and 1,023 SC entries pick between the handoff
+  load, the column parity update, the solver input write-back, the clear and the fold.
+- The fold matrices multiply each accumulator by alpha^(7j) on its way into SR. The fold
+  into SC is a plain XOR.
+- The read muxes pick one group of 16 syndromes out of 128 for the solvers, in two
+  registered stages.
+
+``make area-itr`` synthesizes each module of ``cgf_itr`` with generic Yosys cells and
+without ABC, and the cuts in ``dv/unit/itr/itr_area_parts.sv`` each leave one part out, so
+a part is the difference between two runs. The decode is the cut of ``cgf_itr_flip`` that
+keeps only ``itr_flip_map``, and the accumulators are the rest of ``cgf_itr_flip``. The
+scheduler's own logic in ``cgf_itr`` (sequencer, pipelines, undo locators, solver input and
+output) is run with both submodules as black boxes. Flops are counted with their part. The
+before column is the previous RTL run through the same commands, except for the decode,
+which did not change and was run once. Without ABC a mux with a constant input stays a mux,
+so every count is higher than in a mapped netlist. The scheduler's own count, for example,
+holds 84,068 two-input muxes, and its only wide muxes are the 48 undo locator tables
+(``cgf_gf_exp_tab``). The two changes below remove logic outright, so they show up in the
+same way after mapping.
+
+.. list-table:: Generic cells of ``cgf_itr`` by part (``make area-itr``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - Before
+     - After
+     - Change
+   * - Flip-matrix decode with the matrix flops
+     - 306,624
+     - 306,624
+     - 0
+   * - Accumulator Horner steps with the accumulator flops
+     - 224,258
+     - 199,683
+     - -24,575
+   * - ``cgf_itr_state``: SR and SC flops, write muxes, folds, read muxes, nonzero tree
+     - 592,597
+     - 522,777
+     - -69,820
+   * - Scheduler logic in ``cgf_itr``
+     - 110,638
+     - 110,638
+     - 0
+   * - Total
+     - 1,234,117
+     - 1,139,722
+     - -94,395
+
+The state module splits as follows after the change. The read muxes take 69,109 cells (the
+module less the cut without its read port) and the folds into SR and SC take 200,748 (that
+cut less the one with the folds tied off). The remaining 252,920 are the SR and SC flops,
+the write muxes, the column parity step and the nonzero tree. The read muxes and the folds
+did not change, so the whole reduction of the state module is in the last group.
+
+There is no mapped ASAP7 count. ``make synth-itr`` with hierarchical synthesis was killed
+again (signal 9), this time after 26 minutes at 5.9 GB, while other builds shared the
+machine.
+
+Two parts were reduced. Neither changes the schedule, the latency or a port, and the outputs
+are bit-exact.
+
+The column parity step (multiply by alpha^(30j) and add the update) was built into every
+one of the 1,023 SC entries, although one update only ever touches the 17 columns of one
+group. It is now computed once for the addressed group. A 64-to-1 read picks the group's 17
+syndromes from SC, 17 copies of the step follow, and each column takes its own lane of the
+result through the same priority as before. The read puts six mux levels in front of the
+step, which leaves the path well inside the cycle.
+
+The accumulator step was built from its two constant matrices as one XOR reduction per
+output bit. It is now built from XOR pairs shared between the 30 output bits, found by
+greedy pair elimination in ``scripts/gen_itr_xor.py`` and kept in
+``rtl/itr/cgf_itr_acc_xor.vh``. That is 135 XORs per entry against 208 from the matrices
+(Yosys merges the matrices down to 159 on its own). The include covers both builds, and
+``cgf_itr_flip`` checks it against the matrices at elaboration, so a stale table stops the
+build. Each signal of the network holds one bit per entry of a group, so the simulator runs
+it on words, and the full-size run of ``make test-itr`` takes 25 s of simulation against 20 s
+before.
+
+The other parts were left as they are. The decode has to XOR its six events, because a flip
+and its undo in one group must cancel. The read muxes are already a minimal tree of 127
+two-input muxes per bit, and each source of a write mux is used by the schedule. The folds
+are now the largest part that could still shrink. The row fold could be spread over a few
+drain cycles so that several rows share one alpha^(7j) matrix, but a cut would then have to
+stop a fold in progress before the next handoff loads, and we have not done it.
+
+The changed RTL passed ``make test-itr`` (full size against the C model, and the reduced
+build), ``make test-rvt``, ``make top-run-ber-threshold``, ``make top-run-revert-full-group``
+and ``make top-run-pm-random``.
+
+Reduced build of the scheduler
+------------------------------
+
+With ```define CGF_SMALL`` ``cgf_itr`` runs the same 14 half-passes on the 16 by 16 array
+with four solver lanes and four groups. A half-pass keeps its 24 drain cycles, and the tail
+after handoff C stays at 40 cycles. The array has a single info row, which handoff A loads,
+so row pass 1 has no hidden part and runs whole after handoff C. The sizes that the
+scheduler takes from the include files are listed below.
+
+.. list-table:: Scheduler constants of the reduced build
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constant
+     - Full size
+     - Reduced
+   * - ``CGF_HP_ISSUE`` and ``CGF_HP_CYCLES``
+     - 64 and 88
+     - 4 and 28
+   * - ``CGF_DECODE_CYCLES``
+     - 1,184
+     - 404
+   * - ``CGF_RP1_HIDDEN`` (hidden groups of row pass 1)
+     - 61
+     - 0
+   * - ``CGF_HAND_A_ROWS``
+     - 887
+     - 1
+   * - ``CGF_CPAR_COLS`` and ``CGF_CPAR_GROUPS``
+     - 17 and 61
+     - 4 and 4
+
+``make test-itr-small`` runs the unit testbench at this size. The C model only works in
+GF(2^10), so the testbench compares against its own whole-pass reference decoder and the
+invariant at every half-pass boundary. It takes about one CPU minute including the build and
+is part of ``make test-itr``.
+
 Not yet run
 -----------
 

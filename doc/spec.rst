@@ -684,4 +684,6 @@ The datapath has the reset ``rst_n`` and the APB4 registers have their own ``pre
 Reduced build
 -------------
 
-With ```define CGF_SMALL`` the include files select GF(2^5) (x^5+x^2+1), a 16 by 16 array with 15 parity rows and columns and no virtual zeros, 4 solvers and 4 by 4 tiles. This build exists for formal proofs of the decoder core. The frame, lane and schedule constants stay at full size.
+With ```define CGF_SMALL`` the include files select GF(2^5) (x^5+x^2+1), a 16 by 16 array with 15 parity rows and columns and no virtual zeros, 4 solvers and 8 by 8 tiles. This build exists for formal proofs of the decoder core. The frame, lane and schedule constants stay at full size.
+
+``cgf_buf`` keeps its frame side at full size in this build (512-bit words, the delay ring, pacing and RS corrections), and only its bitmaps, flip merger and readout masks shrink. The single info bit of the reduced array is the first bit of info word 0 (data bit 511), and no other info bit of a block has an array position, so none of them ever carries a flip. The received parity compares of ``cgf_buf`` still take their parity bits from the full-size stream positions, so ``buf_pm_rpar_data`` and ``buf_pm_cpar_data`` are not valid at this size.

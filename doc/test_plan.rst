@@ -308,6 +308,10 @@ cgf_rvt
      - Bits outside the array added to the flip matrix of row pass 4 group 63 (column 1023, rows 1016 to 1023) and of column pass 2 group 0 (rows 1016 to 1023, row 0 of column 3) are dropped, ``sts_flip_oob`` rises and stays, and the checker's bounds assertion fires exactly twice. The bitmap still matches the model.
      - ``test-rvt``
      - passing
+   * - Reduced build
+     - ``cgf_rvt`` alone at ``CGF_SMALL``, driven with the announcement, result, flip and done streams at their interface cycles. Results are random (30% of rows and 15% of columns fail, the others find 0 to 3 errors at distinct positions). A reference in the testbench applies the rules of the interface page (rows zero at load, marks, clean snapshot, records, undos, vetoes, bounds) and gives the expected undo, veto and ``sts_flip_oob`` outputs in every cycle and the bounds map of every flip matrix. Before every column pass and after every block it also compares the row vectors and the record store words. Eight blocks with a cut in column pass 3 and a reset in row pass 3. The run must see marks, records, undos and vetoes. The elaborated netlist has no latch or loop.
+     - ``test-rvt-small``
+     - passing
 
 cgf_buf
 ~~~~~~~

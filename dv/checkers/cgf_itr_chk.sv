@@ -1,34 +1,63 @@
 // Schedule and handshake assertions for cgf_itr, attached with bind
 module cgf_itr_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic syn_hand_a,
-    input logic syn_hand_b,
-    input logic syn_hand_c,
-    input logic [2:0] state,
-    input logic busy,
-    input logic kill,
-    input logic start_c,
-    input logic finish,
-    input logic iss,
-    input logic [5:0] grp,
-    input logic [3:0] hp,
-    input logic fold,
-    input logic pend,
-    input logic pre_valid,
-    input logic [2:0] pre_pass,
-    input logic [5:0] pre_group,
-    input logic bch_in_valid,
-    input logic bch_out_valid,
-    input logic [47:0] undo_valid,
-    input logic [479:0] undo_row,
-    input logic res_valid,
-    input logic flip_valid,
-    input logic blk_start,
-    input logic blk_done
+    clk,
+    rst_n,
+    syn_hand_a,
+    syn_hand_b,
+    syn_hand_c,
+    state,
+    busy,
+    kill,
+    start_c,
+    finish,
+    iss,
+    grp,
+    hp,
+    fold,
+    pend,
+    pre_valid,
+    pre_pass,
+    pre_group,
+    bch_in_valid,
+    bch_out_valid,
+    undo_valid,
+    undo_row,
+    res_valid,
+    flip_valid,
+    blk_start,
+    blk_done
 );
   `include "cgf_code.vh"
   `include "cgf_sched.vh"
+
+  localparam int Undos = 3;
+
+  input logic clk;
+  input logic rst_n;
+  input logic syn_hand_a;
+  input logic syn_hand_b;
+  input logic syn_hand_c;
+  input logic [2:0] state;
+  input logic busy;
+  input logic kill;
+  input logic start_c;
+  input logic finish;
+  input logic iss;
+  input logic [CGF_GW-1:0] grp;
+  input logic [3:0] hp;
+  input logic fold;
+  input logic pend;
+  input logic pre_valid;
+  input logic [2:0] pre_pass;
+  input logic [CGF_GW-1:0] pre_group;
+  input logic bch_in_valid;
+  input logic bch_out_valid;
+  input logic [CGF_NSOLV*Undos-1:0] undo_valid;
+  input logic [CGF_NSOLV*Undos*CGF_RW-1:0] undo_row;
+  input logic res_valid;
+  input logic flip_valid;
+  input logic blk_start;
+  input logic blk_done;
 
   localparam logic [2:0] StateHidden = 3'd1;
   localparam int LastGroup = CGF_GROUPS - 1;
@@ -101,11 +130,11 @@ module cgf_itr_chk (
 
   // Undo positions lie inside the column, above its virtual zeros
   genvar u;
-  for (u = 0; u < 48; u++) begin : g_undo
+  for (u = 0; u < CGF_NSOLV * Undos; u++) begin : g_undo
     a_undo_range :
     assert property ((iss && hp[0] && undo_valid[u]) |->
-                     undo_row[10*u+:10] < CGF_ROWS &&
-                     !(undo_row[10*u+:10] == 0 && grp * CGF_NSOLV + u / 3 < CGF_VZ));
+                     undo_row[CGF_RW*u+:CGF_RW] < CGF_ROWS &&
+                     !(undo_row[CGF_RW*u+:CGF_RW] == 0 && grp * CGF_NSOLV + u / Undos < CGF_VZ));
   end
 
   // Undos only with a column-pass issue. An announced group that a cut dropped may still see the

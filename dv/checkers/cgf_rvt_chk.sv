@@ -1,27 +1,50 @@
 // Assertions for cgf_rvt, attached with bind
 module cgf_rvt_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic pre_valid,
-    input logic [2:0] pre_pass,
-    input logic res_valid,
-    input logic res_col,
-    input logic flip_valid,
-    input logic flip_col,
-    input logic [5:0] flip_group,
-    input logic [16*1024-1:0] flip_map,
-    input logic [16*1024-1:0] flip_out,
-    input logic [47:0] undo_valid,
-    input logic [15:0] veto,
-    input logic oob,
-    input logic [1023:0] mark,
-    input logic [1023:0] clean,
-    input logic rec_re,
-    input logic [6:0] rec_raddr,
-    input logic rec_we,
-    input logic [6:0] rec_waddr
+    clk,
+    rst_n,
+    pre_valid,
+    pre_pass,
+    res_valid,
+    res_col,
+    flip_valid,
+    flip_col,
+    flip_group,
+    flip_map,
+    flip_out,
+    undo_valid,
+    veto,
+    oob,
+    mark,
+    clean,
+    rec_re,
+    rec_raddr,
+    rec_we,
+    rec_waddr
 );
   `include "cgf_code.vh"
+
+  localparam int MapBits = CGF_NSOLV * CGF_GRID;
+
+  input logic clk;
+  input logic rst_n;
+  input logic pre_valid;
+  input logic [2:0] pre_pass;
+  input logic res_valid;
+  input logic res_col;
+  input logic flip_valid;
+  input logic flip_col;
+  input logic [CGF_GW-1:0] flip_group;
+  input logic [MapBits-1:0] flip_map;
+  input logic [MapBits-1:0] flip_out;
+  input logic [3*CGF_NSOLV-1:0] undo_valid;
+  input logic [CGF_NSOLV-1:0] veto;
+  input logic oob;
+  input logic [CGF_GRID-1:0] mark;
+  input logic [CGF_GRID-1:0] clean;
+  input logic rec_re;
+  input logic [CGF_GW:0] rec_raddr;
+  input logic rec_we;
+  input logic [CGF_GW:0] rec_waddr;
 
   default clocking @(posedge clk);
   endclocking
@@ -35,16 +58,16 @@ module cgf_rvt_chk (
   a_no_x :
   assert property (!$isunknown({undo_valid, veto, oob}));
 
-  // Positions in_array the array, worked out here from the lane and the position
-  logic [16*1024-1:0] in_array;
+  // Positions inside the array, worked out here from the lane and the position
+  logic [MapBits-1:0] in_array;
   always_comb begin
-    for (int k = 0; k < 16; k++) begin
+    for (int k = 0; k < CGF_NSOLV; k++) begin
       int lane;
-      lane = int'(flip_group) * 16 + k;
-      for (int x = 0; x < 1024; x++) begin
+      lane = int'(flip_group) * CGF_NSOLV + k;
+      for (int x = 0; x < CGF_GRID; x++) begin
         if (flip_col)
-          in_array[1024*k+x] = lane < CGF_COLS && x < CGF_ROWS && !(x == 0 && lane < CGF_VZ);
-        else in_array[1024*k+x] = lane < CGF_ROWS && x < CGF_COLS && !(lane == 0 && x < CGF_VZ);
+          in_array[CGF_GRID*k+x] = lane < CGF_COLS && x < CGF_ROWS && !(x == 0 && lane < CGF_VZ);
+        else in_array[CGF_GRID*k+x] = lane < CGF_ROWS && x < CGF_COLS && !(lane == 0 && x < CGF_VZ);
       end
     end
   end

@@ -5,7 +5,7 @@ localparam integer CGF_COLS = 16;
 localparam integer CGF_PAR = 15;
 localparam integer CGF_VZ = 0;
 localparam integer CGF_NSOLV = 4;
-localparam integer CGF_TILE = 4;
+localparam integer CGF_TILE = 8;
 `else
 localparam integer CGF_ROWS = 1016;
 localparam integer CGF_COLS = 1023;
@@ -22,7 +22,8 @@ localparam integer CGF_INFO_BITS = CGF_INFO_ROWS * CGF_INFO_COLS - CGF_VZ;
 localparam integer CGF_ROW_DEG_MAX = CGF_COLS - 1;
 localparam integer CGF_COL_DEG_MAX = CGF_ROWS - 1;
 
-// Tile grid and half-pass groups
+// Tile grid and half-pass groups. The buffer merges two solver groups into one tile row, so
+// CGF_TILE must be 2 * CGF_NSOLV in every build.
 localparam integer CGF_GRID = 1 << $clog2(CGF_COLS);
 localparam integer CGF_NTILE = CGF_GRID / CGF_TILE;
 localparam integer CGF_GROUPS = CGF_GRID / CGF_NSOLV;
@@ -33,4 +34,8 @@ localparam integer CGF_GW = $clog2(CGF_GROUPS);
 localparam integer CGF_RP1_HIDDEN = CGF_INFO_ROWS / CGF_NSOLV;
 
 // Syndrome handoff A takes rows below this, handoff B the rest of the info rows
+`ifdef CGF_SMALL
+localparam integer CGF_HAND_A_ROWS = 1;
+`else
 localparam integer CGF_HAND_A_ROWS = 887;
+`endif

@@ -48,5 +48,10 @@ localparam integer CGF_PAR_WORD_HAND_B = 57;
 localparam integer CGF_PAR_WORD_LAST = 117;
 
 // Column parity updates, 17 columns a group
+`ifdef CGF_SMALL
+localparam integer CGF_CPAR_COLS = 4;
+localparam integer CGF_CPAR_GROUPS = 4;
+`else
 localparam integer CGF_CPAR_COLS = 17;
 localparam integer CGF_CPAR_GROUPS = 61;
+`endif

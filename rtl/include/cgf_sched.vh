@@ -13,8 +13,14 @@ localparam integer CGF_D_TX = 8;
 // Decode budget after the last input word
 localparam integer CGF_BCH_LAT = 8;
 localparam integer CGF_TAIL_CYCLES = 40;
+// The reduced build keeps the 24-cycle drain of a half-pass
+`ifdef CGF_SMALL
+localparam integer CGF_HP_ISSUE = 4;
+localparam integer CGF_HP_CYCLES = 28;
+`else
 localparam integer CGF_HP_ISSUE = 64;
 localparam integer CGF_HP_CYCLES = 88;
+`endif
 localparam integer CGF_HALF_PASSES = 14;
 localparam integer CGF_RD_LEAD = 64;
 localparam integer CGF_DECODE_CYCLES = CGF_TAIL_CYCLES + (CGF_HALF_PASSES - 1) * CGF_HP_CYCLES;

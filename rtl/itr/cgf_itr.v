@@ -85,11 +85,12 @@ module cgf_itr (
   localparam [CGF_M-1:0] LenRowFirst = LenRowFirstInt[CGF_M-1:0];
   localparam [CGF_M-1:0] LenCol = CGF_COL_DEG_MAX[CGF_M-1:0];
   localparam [CGF_M-1:0] LenColShort = LenColShortInt[CGF_M-1:0];
-  localparam [CGF_RW-1:0] PosRowTop = CGF_ROW_DEG_MAX[CGF_RW-1:0];
-  localparam [CGF_RW-1:0] PosColTop = CGF_COL_DEG_MAX[CGF_RW-1:0];
   localparam [CGF_M*CGF_M-1:0] Pow2Mat = itr_pow_mat(2);
   localparam [CGF_M*CGF_M-1:0] Pow4Mat = itr_pow_mat(4);
-  localparam [CGF_RW-1:0] RowLimit = CGF_ROWS[CGF_RW-1:0];
+  localparam [CGF_RW:0] RowLimit = CGF_ROWS[CGF_RW:0];
+  localparam integer PosW = (CGF_RW > CGF_M) ? CGF_RW : CGF_M;
+  localparam integer PosRowTopInt = CGF_ROW_DEG_MAX;
+  localparam integer PosColTopInt = CGF_COL_DEG_MAX;
 
   // Sequencer counts
   localparam integer HiddenLastInt = CGF_RP1_HIDDEN - 1;
@@ -108,6 +109,8 @@ module cgf_itr (
   localparam [HpW-1:0] HpFinal = HpFinalInt[HpW-1:0];
   localparam [CGF_GW-1:0] GrpHidden = CGF_RP1_HIDDEN[CGF_GW-1:0];
   localparam [CGF_GW-1:0] GrpLast = LastGroupInt[CGF_GW-1:0];
+  localparam [PosW-1:0] PosRowTop = PosRowTopInt[PosW-1:0];
+  localparam [PosW-1:0] PosColTop = PosColTopInt[PosW-1:0];
 
   // Sequencer states
   localparam [2:0] StateIdle = 3'd0;
@@ -115,6 +118,10 @@ module cgf_itr (
   localparam [2:0] StateWait = 3'd2;
   localparam [2:0] StateTail = 3'd3;
   localparam [2:0] StatePass = 3'd4;
+
+  // The reduced build has no info rows to hide, so row pass 1 runs whole after handoff C
+  localparam HasHidden = (CGF_RP1_HIDDEN > 0) ? 1'b1 : 1'b0;
+  localparam [2:0] StateAfterB = HasHidden ? StateHidden : StateWait;
 
   input wire clk;
   input wire rst_n;
@@ -264,10 +271,10 @@ module cgf_itr (
       end
 
       if (itr_start_b) begin
-        itr_state_q <= StateHidden;
+        itr_state_q <= StateAfterB;
         itr_cnt_q <= {CntW{1'b0}};
         itr_hp_q <= {HpW{1'b0}};
-        itr_iss_s0 <= 1'b1;
+        itr_iss_s0 <= HasHidden;
         itr_grp_s0 <= {CGF_GW{1'b0}};
       end else if (itr_start_c) begin
         itr_state_q <= StateTail;
@@ -356,7 +363,7 @@ module cgf_itr (
     integer t;
     for (u = 0; u < CGF_NSOLV * Undos; u = u + 1) begin
       itr_undo_vld_q[1][u] <= rvt_undo_valid[u] && itr_iss_s0 && itr_hp_q[0] &&
-          (rvt_undo_row[u*CGF_RW+:CGF_RW] < RowLimit);
+          ({1'b0, rvt_undo_row[u*CGF_RW+:CGF_RW]} < RowLimit);
     end
     itr_undo_row_q[1] <= rvt_undo_row;
     for (t = 2; t <= StEv; t = t + 1) begin
@@ -428,6 +435,7 @@ module cgf_itr (
     integer k;
     integer e;
     integer u;
+    reg [PosW-1:0] pos;
     for (k = 0; k < CGF_NSOLV; k = k + 1) begin
       if (itr_lane_idle(itr_col_out, itr_grp_tag_q[StBchOut], k)) begin
         itr_fail_s11[k] = 1'b0;
@@ -437,10 +445,9 @@ module cgf_itr (
         itr_nerr_s11[k*ErrW+:ErrW] = bch_out_fail[k] ? {ErrW{1'b0}} : bch_out_nerr[k*ErrW+:ErrW];
       end
       for (e = 0; e < Undos; e = e + 1) begin
-        u = k * Undos + e;
-        if (e < itr_nerr_s11[k*ErrW+:ErrW])
-          itr_pos_s11[u*CGF_RW+:CGF_RW] = (itr_col_out ? PosColTop : PosRowTop) -
-              {{(CGF_RW - CGF_M) {1'b0}}, bch_out_deg[u*CGF_M+:CGF_M]};
+        u   = k * Undos + e;
+        pos = (itr_col_out ? PosColTop : PosRowTop) - bch_out_deg[u*CGF_M+:CGF_M];
+        if (e < itr_nerr_s11[k*ErrW+:ErrW]) itr_pos_s11[u*CGF_RW+:CGF_RW] = pos[CGF_RW-1:0];
         else itr_pos_s11[u*CGF_RW+:CGF_RW] = {CGF_RW{1'b0}};
       end
     end

@@ -16,6 +16,7 @@ module cgf_itr_flip (
   `include "cgf_gf.vh"
   `include "cgf_code.vh"
   `include "cgf_itr_lin.vh"
+  `include "cgf_itr_acc_xor.vh"
 
   localparam integer Events = 6;
   localparam integer LoW = CGF_RW / 2;
@@ -28,6 +29,7 @@ module cgf_itr_flip (
   localparam integer LaneBase = CGF_ROWS - 1 - CGF_NSOLV * (CGF_GROUPS - 1);
   localparam [CGF_SW*CGF_SW-1:0] StepMat = itr_shift_mat(CGF_NSOLV);
   localparam [CGF_SW*CGF_NSOLV-1:0] LaneMat = itr_lane_mat(LaneBase);
+  localparam integer XorFirst = CGF_SW + CGF_NSOLV;
 
   input wire clk;
   input wire rst_n;
@@ -50,6 +52,38 @@ module cgf_itr_flip (
       end
     end
   endfunction
+
+  // The XOR network must compute exactly StepMat and LaneMat, checked on every unit input
+  function automatic itr_xor_matches;
+    input integer unused;
+    integer n;
+    integer t;
+    integer i;
+    reg [ItrXorSigs-1:0] sig;
+    reg expected;
+    begin
+      itr_xor_matches = 1'b1;
+      for (n = 0; n < XorFirst; n = n + 1) begin
+        sig = {ItrXorSigs{1'b0}};
+        sig[n] = 1'b1;
+        for (t = 0; t < ItrXorSteps; t = t + 1)
+        sig[XorFirst+t] = sig[ItrXorPair[2*t*ItrXorIndexBits+:ItrXorIndexBits]] ^
+            sig[ItrXorPair[(2*t+1)*ItrXorIndexBits+:ItrXorIndexBits]];
+        for (i = 0; i < CGF_SW; i = i + 1) begin
+          expected = (n < CGF_SW) ? StepMat[i*CGF_SW+n] : LaneMat[i*CGF_NSOLV+n-CGF_SW];
+          if (sig[ItrXorOut[i*ItrXorIndexBits+:ItrXorIndexBits]] != expected)
+            itr_xor_matches = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // A stale table stops elaboration on a module that does not exist
+  generate
+    if (!itr_xor_matches(0)) begin : gen_stale_xor
+      cgf_itr_acc_xor_is_stale u_stale ();
+    end
+  endgenerate
 
   // Matrix decode
   reg [CGF_NSOLV*CGF_GRID-1:0] itr_map_s14;
@@ -93,20 +127,28 @@ module cgf_itr_flip (
     for (g = 0; g < CGF_GRID / CGF_NSOLV; g = g + 1) begin : gen_group
       reg [CGF_NSOLV*CGF_SW-1:0] next;
 
+      // The step is StepMat on A plus LaneMat on the lanes, built from the shared XOR pairs of
+      // cgf_itr_acc_xor.vh, which take about two thirds of the XORs of the two matrices. Each
+      // signal holds one bit per entry of the group, so the simulator runs the network on words.
       always @* begin : acc_step
         integer k;
-        integer x;
         integer i;
-        reg [CGF_SW-1:0] keep;
-        reg [CGF_NSOLV-1:0] hits;
+        integer t;
+        reg [CGF_NSOLV-1:0] sig[0:ItrXorSigs-1];
         /* verilator unroll_disable */
-        for (k = 0; k < CGF_NSOLV; k = k + 1) begin
-          x = g * CGF_NSOLV + k;
-          keep = itr_map_first_s15 ? {CGF_SW{1'b0}} : itr_acc_q[x*CGF_SW+:CGF_SW];
-          for (i = 0; i < CGF_NSOLV; i = i + 1) hits[i] = itr_flip_map[i*CGF_GRID+x];
-          for (i = 0; i < CGF_SW; i = i + 1)
-          next[k*CGF_SW+i] = ^(keep & StepMat[i*CGF_SW+:CGF_SW]) ^
-                ^(hits & LaneMat[i*CGF_NSOLV+:CGF_NSOLV]);
+        for (i = 0; i < CGF_SW; i = i + 1) begin
+          for (k = 0; k < CGF_NSOLV; k = k + 1)
+          sig[i][k] = !itr_map_first_s15 && itr_acc_q[(g*CGF_NSOLV+k)*CGF_SW+i];
+        end
+        for (i = 0; i < CGF_NSOLV; i = i + 1)
+        sig[CGF_SW+i] = itr_flip_map[i*CGF_GRID+g*CGF_NSOLV+:CGF_NSOLV];
+        for (t = 0; t < ItrXorSteps; t = t + 1)
+        sig[XorFirst+t] = sig[ItrXorPair[2*t*ItrXorIndexBits+:ItrXorIndexBits]] ^
+            sig[ItrXorPair[(2*t+1)*ItrXorIndexBits+:ItrXorIndexBits]];
+        /* verilator unroll_disable */
+        for (i = 0; i < CGF_SW; i = i + 1) begin
+          for (k = 0; k < CGF_NSOLV; k = k + 1)
+          next[k*CGF_SW+i] = sig[ItrXorOut[i*ItrXorIndexBits+:ItrXorIndexBits]][k];
         end
       end
 

@@ -1,5 +1,6 @@
 // Decoder syndrome flops of cgf_itr: SR and SC with their loads, write-backs, folds and read muxes.
-// Every entry has its own fixed load lane, group decode and fold term, so no wide write mux is built.
+// Every entry has its own fixed load lane, group decode and fold term, so no wide write mux is built,
+// and the column parity step is computed once for the addressed group of 17 columns.
 // The 64:1 group read is split into two registered 8:1 stages. The per-entry logic is one loop per
 // group with unrolling disabled in Verilator, which keeps its model small.
 module cgf_itr_state (
@@ -39,6 +40,8 @@ module cgf_itr_state (
   localparam integer NumLo = 1 << LoW;
   localparam integer NumHi = 1 << HiW;
   localparam integer GroupBits = CGF_NSOLV * CGF_SW;
+  localparam integer CparBits = CGF_CPAR_COLS * CGF_SW;
+  localparam integer CparPadCols = (1 << CGF_GW) * CGF_CPAR_COLS;
 
   // Column parity step and the row fold offset between column and row degrees
   localparam [CGF_SW*CGF_SW-1:0] CparMat = itr_shift_mat(CGF_PAR);
@@ -107,6 +110,41 @@ module cgf_itr_state (
     itr_cpar_hit[g] = syn_cpar_valid && (syn_cpar_group == g[CGF_GW-1:0]);
   end
 
+  // Padded views for the group reads and the parity step
+  wire [CGF_GRID*CGF_SW-1:0] itr_sr_pad;
+  wire [CGF_GRID*CGF_SW-1:0] itr_sc_pad;
+  wire [CparPadCols*CGF_SW-1:0] itr_sc_cpar_pad;
+
+  assign itr_sr_pad[CGF_ROWS*CGF_SW-1:0] = itr_sr_q;
+  assign itr_sc_pad[CGF_COLS*CGF_SW-1:0] = itr_sc_q;
+  assign itr_sc_cpar_pad[CGF_COLS*CGF_SW-1:0] = itr_sc_q;
+
+  // The reduced build fills the grid and has no padding
+  generate
+    if (CGF_GRID > CGF_ROWS) begin : gen_sr_pad
+      assign itr_sr_pad[CGF_GRID*CGF_SW-1:CGF_ROWS*CGF_SW] = {(CGF_GRID - CGF_ROWS) * CGF_SW{1'b0}};
+    end
+    if (CGF_GRID > CGF_COLS) begin : gen_sc_pad
+      assign itr_sc_pad[CGF_GRID*CGF_SW-1:CGF_COLS*CGF_SW] = {(CGF_GRID - CGF_COLS) * CGF_SW{1'b0}};
+    end
+    if (CparPadCols > CGF_COLS) begin : gen_cpar_pad
+      assign itr_sc_cpar_pad[CparPadCols*CGF_SW-1:CGF_COLS*CGF_SW] =
+          {(CparPadCols - CGF_COLS) * CGF_SW{1'b0}};
+    end
+  endgenerate
+
+  // Column parity step, done once for the addressed group rather than in every column
+  wire [CparBits-1:0] itr_cpar_cur = itr_sc_cpar_pad[syn_cpar_group*CparBits+:CparBits];
+  reg  [CparBits-1:0] itr_cpar_next;
+
+  always @* begin : cpar_step
+    integer k;
+    for (k = 0; k < CGF_CPAR_COLS; k = k + 1) begin
+      itr_cpar_next[k*CGF_SW+:CGF_SW] = itr_apply(itr_cpar_cur[k*CGF_SW+:CGF_SW], CparMat) ^
+          syn_cpar_upd[k*CGF_SW+:CGF_SW];
+    end
+  end
+
   // Next values, one block of code per group of NSOLV entries
   wire [CGF_ROWS*CGF_SW-1:0] itr_sr_next;
   wire [CGF_COLS*CGF_SW-1:0] itr_sc_next;
@@ -152,9 +190,7 @@ module cgf_itr_state (
           if (c < CGF_INFO_COLS ? syn_hand_a : syn_hand_b)
             col_next[k*CGF_SW+:CGF_SW] = syn_col[c*CGF_SW+:CGF_SW];
           else if (itr_cpar_hit[c/CGF_CPAR_COLS])
-            col_next[k*CGF_SW+:CGF_SW] = itr_apply(
-              value, CparMat
-            ) ^ syn_cpar_upd[(c%CGF_CPAR_COLS)*CGF_SW+:CGF_SW];
+            col_next[k*CGF_SW+:CGF_SW] = itr_cpar_next[(c%CGF_CPAR_COLS)*CGF_SW+:CGF_SW];
           else if (itr_upd_hit_s2[grp])
             col_next[k*CGF_SW+:CGF_SW] = itr_upd_syn_s2[k*CGF_SW+:CGF_SW];
           else if (itr_clr_col_hit_s14[grp] && itr_clr_lane_s14[k])
@@ -176,8 +212,6 @@ module cgf_itr_state (
   end
 
   // Group read, stage 1 picks the low group bits in each of NumHi blocks
-  wire [CGF_GRID*CGF_SW-1:0] itr_sr_pad = {{(CGF_GRID - CGF_ROWS) * CGF_SW{1'b0}}, itr_sr_q};
-  wire [CGF_GRID*CGF_SW-1:0] itr_sc_pad = {{(CGF_GRID - CGF_COLS) * CGF_SW{1'b0}}, itr_sc_q};
   reg [NumHi*GroupBits-1:0] itr_rd_pick_s0;
   reg [NumHi*GroupBits-1:0] itr_rd_pick_s1;
   reg [HiW-1:0] itr_rd_hi_s1;

@@ -21,7 +21,7 @@ ITR_LINT_WAIVE := -Wno-UNUSEDPARAM
 
 TEST_TARGETS += test-itr
 LINT_TARGETS += lint-itr
-.PHONY: test-itr lint-itr
+.PHONY: test-itr test-itr-small lint-itr
 
 $(ITR_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(ITR_MODEL_SRC) \
 		$(wildcard rtl/include/*.vh rtl/itr/*.vh dv/model/*.h dv/model/*.svh)
@@ -31,11 +31,56 @@ $(ITR_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(ITR_MODEL_SRC) \
 		--top-module tb_itr -Mdir $(ITR_OUT) -o tb_itr \
 		$(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC) $(ITR_MODEL_SRC)
 
-test-itr: $(ITR_OUT)/tb_itr
+test-itr: $(ITR_OUT)/tb_itr test-itr-small
 	$(ITR_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 \
 		| tee $(ITR_OUT).log
 	@grep -q '^PASS tb_itr' $(ITR_OUT).log
 
+# Reduced build (GF(2^5), 16 by 16) against the testbench reference, without the C model. Its C++
+# is compiled without optimization, which saves more build time than the run loses.
+ITR_SMALL_OUT := $(ITR_BUILD)/small_$(ITR_BCH)
+
+$(ITR_SMALL_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(wildcard rtl/include/*.vh rtl/itr/*.vh)
+	@mkdir -p $(ITR_BUILD)
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--x-assign unique --x-initial unique $(ITR_INC) $(ITR_DEFS) +define+CGF_SMALL \
+		--top-module tb_itr -Mdir $(ITR_SMALL_OUT) -o tb_itr \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC)
+
+test-itr-small: $(ITR_SMALL_OUT)/tb_itr
+	$(ITR_SMALL_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 \
+		| tee $(ITR_SMALL_OUT).log
+	@grep -q '^PASS tb_itr' $(ITR_SMALL_OUT).log
+
+# The reduced field is wider than a grid position and the reduced array has no virtual zeros
+ITR_SMALL_WAIVE := $(ITR_LINT_WAIVE) -Wno-UNSIGNED -Wno-UNUSEDSIGNAL
+
 lint-itr:
 	$(VERILATOR) --lint-only -Wall $(ITR_LINT_WAIVE) $(ITR_INC) --top-module cgf_itr $(ITR_RTL)
+	$(VERILATOR) --lint-only -Wall $(ITR_SMALL_WAIVE) $(ITR_INC) +define+CGF_SMALL --top-module cgf_itr \
+		$(ITR_RTL)
 	$(SLANG) -q $(ITR_INC) --top cgf_itr $(ITR_RTL)
+	$(SLANG) -q $(ITR_INC) -D CGF_SMALL --top cgf_itr $(ITR_RTL)
+
+# Generic Yosys cell counts, without ABC, of the parts of cgf_itr. Each run synthesizes one module or
+# one cut that leaves a part out, and cgf_itr itself is run with its submodules as black boxes.
+# It runs outside CI, one Yosys after the other, each held to 6 GB.
+ITR_AREA_OUT := $(ITR_BUILD)/area
+ITR_AREA_MEM_KB ?= 6000000
+ITR_AREA_PARTS := cgf_itr_flip itr_area_flip_map cgf_itr_state itr_area_state_cut itr_area_state_nofold
+
+# $(1) top, $(2) read options
+define itr_area_run
+	ulimit -v $(ITR_AREA_MEM_KB) && $(YOSYS) -q -l $(ITR_AREA_OUT)/$(1).log \
+		-p 'read_slang $(2) $(ITR_INC) $(ITR_RTL) dv/unit/itr/itr_area_parts.sv --top $(1); \
+		synth -flatten -noabc -noshare -top $(1); tee -o $(ITR_AREA_OUT)/$(1).stat stat'
+
+endef
+
+.PHONY: area-itr
+
+area-itr:
+	@mkdir -p $(ITR_AREA_OUT)
+	$(call itr_area_run,cgf_itr,--blackboxed-module cgf_itr_flip --blackboxed-module cgf_itr_state)
+	$(foreach part,$(ITR_AREA_PARTS),$(call itr_area_run,$(part),))
+	@grep -H -E '^ +[0-9]+ cells$$' $(ITR_AREA_OUT)/*.stat

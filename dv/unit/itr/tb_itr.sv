@@ -4,7 +4,6 @@ module tb_itr;
 
   localparam int BCH_LAT = 8;
   localparam int TAIL_CYCLES = 40;
-  localparam int HP_CYCLES = 88;
   localparam int HALF_PASSES = 14;
   localparam int DECODE_CYCLES = TAIL_CYCLES + (HALF_PASSES - 1) * HP_CYCLES;
   localparam int VETO_LAG = 2;
@@ -17,35 +16,35 @@ module tb_itr;
   // DUT ports
   logic syn_hand_a = 0, syn_hand_b = 0, syn_hand_c = 0, syn_hand_ok = 0;
   logic [1:0] syn_hand_slot = 0;
-  logic [COLS*30-1:0] syn_col;
-  logic [INFO_ROWS*30-1:0] syn_row;
-  logic [PAR*30-1:0] syn_prow;
+  logic [COLS*SW-1:0] syn_col;
+  logic [INFO_ROWS*SW-1:0] syn_row;
+  logic [PAR*SW-1:0] syn_prow;
   logic syn_cpar_valid = 0;
-  logic [5:0] syn_cpar_group = 0;
-  logic [CPAR_COLS*30-1:0] syn_cpar_upd;
+  logic [GW-1:0] syn_cpar_group = 0;
+  logic [CPAR_COLS*SW-1:0] syn_cpar_upd;
   logic bch_in_valid;
-  logic [16*30-1:0] bch_in_syn;
-  logic [16*10-1:0] bch_in_len;
+  logic [NSOLV*SW-1:0] bch_in_syn;
+  logic [NSOLV*M-1:0] bch_in_len;
   logic bch_out_valid;
-  logic [15:0] bch_out_fail;
-  logic [31:0] bch_out_nerr;
-  logic [479:0] bch_out_deg;
-  logic [47:0] rvt_undo_valid = 0;
-  logic [479:0] rvt_undo_row = 0;
-  logic [15:0] rvt_veto = 0;
+  logic [NSOLV-1:0] bch_out_fail;
+  logic [NSOLV*2-1:0] bch_out_nerr;
+  logic [NSOLV*3*M-1:0] bch_out_deg;
+  logic [NSOLV*3-1:0] rvt_undo_valid = 0;
+  logic [NSOLV*3*RW-1:0] rvt_undo_row = 0;
+  logic [NSOLV-1:0] rvt_veto = 0;
   logic itr_pre_valid;
   logic [2:0] itr_pre_pass;
-  logic [5:0] itr_pre_group;
+  logic [GW-1:0] itr_pre_group;
   logic itr_res_valid, itr_res_col;
-  logic [  2:0] itr_res_pass;
-  logic [  5:0] itr_res_group;
-  logic [ 15:0] itr_res_fail;
-  logic [ 31:0] itr_res_nerr;
-  logic [479:0] itr_res_pos;
+  logic [2:0] itr_res_pass;
+  logic [GW-1:0] itr_res_group;
+  logic [NSOLV-1:0] itr_res_fail;
+  logic [NSOLV*2-1:0] itr_res_nerr;
+  logic [NSOLV*3*RW-1:0] itr_res_pos;
   logic itr_flip_valid, itr_flip_col, itr_flip_first;
-  logic [5:0] itr_flip_group;
+  logic [GW-1:0] itr_flip_group;
   logic [1:0] itr_flip_slot;
-  logic [16*1024-1:0] itr_flip_map;
+  logic [NSOLV*GRID-1:0] itr_flip_map;
   logic itr_blk_start, itr_blk_done, itr_blk_decoded, itr_blk_uncorr;
   logic [1:0] itr_blk_slot;
   logic buf_rd_start = 0;
@@ -150,28 +149,20 @@ module tb_itr;
     int bad = 0;
 `ifdef ITR_MODEL
     for (int r = 0; r < ROWS; r++)
-    if (dut.u_state.itr_sr_q[30*r+:30] !== 30'(cgf_dpi_dec_snap_row(model_dec, boundary, r))) bad++;
+    if (dut.u_state.itr_sr_q[SW*r+:SW] !== SW'(cgf_dpi_dec_snap_row(model_dec, boundary, r))) bad++;
     for (int c = 0; c < COLS; c++)
-    if (dut.u_state.itr_sc_q[30*c+:30] !== 30'(cgf_dpi_dec_snap_col(model_dec, boundary, c))) bad++;
+    if (dut.u_state.itr_sc_q[SW*c+:SW] !== SW'(cgf_dpi_dec_snap_col(model_dec, boundary, c))) bad++;
 `endif
     return bad;
   endfunction
 
   // Cycle count, watchdog, error count
-  int cyc = 0;
-  int errors = 0;
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (cyc > WATCHDOG) begin
       $fatal(1, "FAIL tb_itr: watchdog at cycle %0d", cyc);
     end
   end
-
-  function automatic void fail_msg(string msg);
-    errors++;
-    if (errors <= 30) $display("ERROR [%0d] %s", cyc, msg);
-    if (errors >= 1000) $fatal(1, "FAIL tb_itr: stopped after %0d errors", errors);
-  endfunction
 
   // Error bitmap E, and E XOR flips as seen from the design and from the reference decode
   bit err_map[int];
@@ -180,17 +171,9 @@ module tb_itr;
   bit monitor_on = 0;
   logic [1:0] cur_slot;
 
-  function automatic int key(int r, int c);
-    return r * GRID + c;
-  endfunction
-
   function automatic void toggle(ref bit m[int], input int k);
     if (m.exists(k)) m.delete(k);
     else m[k] = 1;
-  endfunction
-
-  function automatic bit in_array(int r, int c);
-    return r >= 0 && r < ROWS && c >= 0 && c < COLS && !(r == 0 && c < VZ);
   endfunction
 
   // Undo and veto plans, keyed by half-pass and column
@@ -210,8 +193,8 @@ module tb_itr;
   lane_res_t exp_res[int];
   int res_seen;
 
-  function automatic void syndromes(ref bit m[int], output logic [29:0] sr[ROWS],
-                                    output logic [29:0] sc[COLS]);
+  function automatic void syndromes(ref bit m[int], output logic [SW-1:0] sr[ROWS],
+                                    output logic [SW-1:0] sc[COLS]);
     foreach (sr[r]) sr[r] = 0;
     foreach (sc[c]) sc[c] = 0;
     foreach (m[k]) begin
@@ -224,14 +207,14 @@ module tb_itr;
 
   // One half-pass of plain whole-pass decoding with the planned undos and vetoes
   function automatic void ref_half_pass(int hp);
-    logic [29:0] sr[ROWS];
-    logic [29:0] sc[COLS];
+    logic [SW-1:0] sr[ROWS];
+    logic [SW-1:0] sc[COLS];
     bit col = hp[0];
     int n = col ? COLS : ROWS;
     syndromes(resid_ref, sr, sc);
     for (int x = 0; x < GRID; x++) begin
       lane_res_t lr;
-      logic [29:0] s;
+      logic [SW-1:0] s;
       bit fail;
       int nerr;
       int deg[3];
@@ -263,8 +246,8 @@ module tb_itr;
 
   // Invariant and reference comparison at a half-pass boundary
   function automatic void boundary_check(string where, int boundary);
-    logic [29:0] sr[ROWS];
-    logic [29:0] sc[COLS];
+    logic [SW-1:0] sr[ROWS];
+    logic [SW-1:0] sc[COLS];
     int bad = 0;
     if (model_cmp) begin
       bad = model_mismatch(boundary);
@@ -277,15 +260,15 @@ module tb_itr;
       fail_msg($sformatf("%s: %0d flip positions differ from the reference decode", where, bad));
     syndromes(resid_rtl, sr, sc);
     bad = 0;
-    for (int r = 0; r < ROWS; r++) if (dut.u_state.itr_sr_q[30*r+:30] !== sr[r]) bad++;
-    for (int c = 0; c < COLS; c++) if (dut.u_state.itr_sc_q[30*c+:30] !== sc[c]) bad++;
+    for (int r = 0; r < ROWS; r++) if (dut.u_state.itr_sr_q[SW*r+:SW] !== sr[r]) bad++;
+    for (int c = 0; c < COLS; c++) if (dut.u_state.itr_sc_q[SW*c+:SW] !== sc[c]) bad++;
     if (bad != 0)
       fail_msg($sformatf("%s: %0d syndromes differ from received XOR flips", where, bad));
   endfunction
 
   function automatic bit any_syndrome(ref bit m[int]);
-    logic [29:0] sr[ROWS];
-    logic [29:0] sc[COLS];
+    logic [SW-1:0] sr[ROWS];
+    logic [SW-1:0] sc[COLS];
     syndromes(m, sr, sc);
     foreach (sr[r]) if (sr[r] != 0) return 1;
     foreach (sc[c]) if (sc[c] != 0) return 1;
@@ -298,9 +281,9 @@ module tb_itr;
       if (!monitor_on) fail_msg("flip matrix outside a decode");
       if (itr_flip_slot !== cur_slot) fail_msg("flip matrix with the wrong slot");
       for (int k = 0; k < NSOLV; k++) begin
-        logic [1023:0] line;
+        logic [GRID-1:0] line;
         int lane, r, c;
-        line = itr_flip_map[1024*k+:1024];
+        line = itr_flip_map[GRID*k+:GRID];
         if (line != 0) begin
           for (int x = 0; x < GRID; x++) begin
             if (line[x]) begin
@@ -317,10 +300,10 @@ module tb_itr;
   end
 
   // Result stream against the reference decode, and the veto two cycles later
-  logic [15:0] veto_d1 = 0;
-  logic [15:0] veto_d2 = 0;
+  logic [NSOLV-1:0] veto_d1 = 0;
+  logic [NSOLV-1:0] veto_d2 = 0;
   always @(negedge clk) begin
-    logic [15:0] veto_now;
+    logic [NSOLV-1:0] veto_now;
     int hp, x;
     lane_res_t lr;
     veto_now = 0;
@@ -345,13 +328,13 @@ module tb_itr;
                    lr.nerr
                    ));
         for (int e = 0; e < 3; e++)
-        if (int'(itr_res_pos[30*k+10*e+:10]) != (e < lr.nerr ? lr.pos[e] : 0))
+        if (int'(itr_res_pos[3*RW*k+RW*e+:RW]) != (e < lr.nerr ? lr.pos[e] : 0))
           fail_msg($sformatf(
                    "result hp %0d index %0d: position %0d is %0d, expected %0d",
                    hp,
                    x,
                    e,
-                   itr_res_pos[30*k+10*e+:10],
+                   itr_res_pos[3*RW*k+RW*e+:RW],
                    lr.pos[e]
                    ));
         if (veto_plan.exists(plan_key(hp, x))) veto_now[k] = 1;
@@ -379,9 +362,9 @@ module tb_itr;
   end
 
   // Handoff bus contents
-  logic [29:0] hand_sr [ROWS];
-  logic [29:0] hand_scp[COLS];
-  logic [29:0] hand_upd[COLS];
+  logic [SW-1:0] hand_sr [ROWS];
+  logic [SW-1:0] hand_scp[COLS];
+  logic [SW-1:0] hand_upd[COLS];
 
   function automatic void prepare_handoff();
     foreach (hand_sr[r]) hand_sr[r] = 0;
@@ -398,16 +381,16 @@ module tb_itr;
     end
   endfunction
 
-  function automatic logic [29:0] junk();
-    return 30'($urandom);
+  function automatic logic [SW-1:0] junk();
+    return SW'($urandom);
   endfunction
 
   task automatic scramble_buses();
-    for (int c = 0; c < COLS; c++) syn_col[30*c+:30] = junk();
-    for (int r = 0; r < INFO_ROWS; r++) syn_row[30*r+:30] = junk();
-    for (int p = 0; p < PAR; p++) syn_prow[30*p+:30] = junk();
+    for (int c = 0; c < COLS; c++) syn_col[SW*c+:SW] = junk();
+    for (int r = 0; r < INFO_ROWS; r++) syn_row[SW*r+:SW] = junk();
+    for (int p = 0; p < PAR; p++) syn_prow[SW*p+:SW] = junk();
     syn_cpar_upd   = {CPAR_COLS{junk()}};
-    syn_cpar_group = 6'($urandom);
+    syn_cpar_group = GW'($urandom);
   endtask
 
   task automatic tick(int n = 1);
@@ -466,8 +449,8 @@ module tb_itr;
 
     // Handoff A: info columns and rows below 887
     scramble_buses();
-    for (int c = 0; c < INFO_COLS; c++) syn_col[30*c+:30] = hand_scp[c];
-    for (int r = 0; r < HAND_A_ROWS; r++) syn_row[30*r+:30] = hand_sr[r];
+    for (int c = 0; c < INFO_COLS; c++) syn_col[SW*c+:SW] = hand_scp[c];
+    for (int r = 0; r < HAND_A_ROWS; r++) syn_row[SW*r+:SW] = hand_sr[r];
     syn_hand_slot = slot;
     syn_hand_ok = o.ok_a;
     syn_hand_a = 1;
@@ -477,8 +460,8 @@ module tb_itr;
     tick(7);
 
     // Handoff B: row parity columns and the rest of the info rows
-    for (int c = INFO_COLS; c < COLS; c++) syn_col[30*c+:30] = hand_scp[c];
-    for (int r = HAND_A_ROWS; r < INFO_ROWS; r++) syn_row[30*r+:30] = hand_sr[r];
+    for (int c = INFO_COLS; c < COLS; c++) syn_col[SW*c+:SW] = hand_scp[c];
+    for (int r = HAND_A_ROWS; r < INFO_ROWS; r++) syn_row[SW*r+:SW] = hand_sr[r];
     syn_hand_ok = o.ok_a && o.ok_b;
     syn_hand_b = 1;
     b_cycle = cyc;
@@ -499,9 +482,9 @@ module tb_itr;
           fail_msg($sformatf("%s: cut did not report done with decoded and uncorr", o.name));
       end
       syn_cpar_valid = 1;
-      syn_cpar_group = 6'(g);
+      syn_cpar_group = GW'(g);
       for (int k = 0; k < CPAR_COLS; k++)
-      syn_cpar_upd[30*k+:30] = (CPAR_COLS * g + k < COLS) ? hand_upd[CPAR_COLS*g+k] : 30'd0;
+      syn_cpar_upd[SW*k+:SW] = (CPAR_COLS * g + k < COLS) ? hand_upd[CPAR_COLS*g+k] : '0;
       tick();
       syn_cpar_valid = 0;
       scramble_buses();
@@ -519,7 +502,7 @@ module tb_itr;
     end
 
     // Handoff C: column parity rows
-    for (int p = 0; p < PAR; p++) syn_prow[30*p+:30] = hand_sr[INFO_ROWS+p];
+    for (int p = 0; p < PAR; p++) syn_prow[SW*p+:SW] = hand_sr[INFO_ROWS+p];
     syn_hand_ok = decoded;
     syn_hand_c = 1;
     c_cycle = cyc;
@@ -589,7 +572,7 @@ module tb_itr;
               undo_rows = undo_plan[plan_key(hp, x)];
               for (int i = 0; i < undo_rows.size(); i++) begin
                 rvt_undo_valid[3*k+i] = 1;
-                rvt_undo_row[30*k+10*i+:10] = 10'(undo_rows[i]);
+                rvt_undo_row[3*RW*k+RW*i+:RW] = RW'(undo_rows[i]);
               end
             end
           end
@@ -675,10 +658,10 @@ module tb_itr;
   endfunction
 
   // Rows with five errors in columns that hold no other error
-  function automatic void heavy_rows(int rows, int per_row);
+  function automatic void heavy_rows(int rows, int per_row, int first = 40, int step = 61);
     bit used_col[int];
     for (int i = 0; i < rows; i++) begin
-      int r = 40 + 61 * i;
+      int r = first + step * i;
       for (int j = 0; j < per_row; j++) begin
         int c;
         do c = $urandom_range(VZ, COLS - 1); while (used_col.exists(c));
@@ -689,20 +672,21 @@ module tb_itr;
   endfunction
 
   int  error_counts[5] = '{1000, 2500, 4000, 5000, 6000};
+  int  small_counts[6] = '{4, 10, 20, 40, 70, 100};
   real model_bers  [4] = '{1.0e-3, 3.0e-3, 4.0e-3, 5.0e-3};
 
   // A 4x4 pattern on which every row and every column solver fails, so nothing can ever flip
-  function automatic void dead_pattern();
+  function automatic void dead_pattern(int row_step = 250, int col_step = 210, int spread = 200);
     int rows[4], cols[4];
     bit dead;
     do begin
-      logic [29:0] s;
+      logic [SW-1:0] s;
       bit fail;
       int nerr;
       int deg[3];
       dead = 1;
-      foreach (rows[i]) rows[i] = 1 + 250 * i + $urandom_range(200);
-      foreach (cols[j]) cols[j] = VZ + 210 * j + $urandom_range(200);
+      foreach (rows[i]) rows[i] = 1 + row_step * i + $urandom_range(spread);
+      foreach (cols[j]) cols[j] = VZ + col_step * j + $urandom_range(spread);
       foreach (rows[i]) begin
         s = 0;
         foreach (cols[j]) s ^= syn_deg(COLS - 1 - cols[j]);
@@ -717,6 +701,19 @@ module tb_itr;
       end
     end while (!dead);
     foreach (rows[i]) foreach (cols[j]) add_err(rows[i], cols[j]);
+  endfunction
+
+  // Undos and vetoes at random in column passes, up to three undo rows per column
+  function automatic void random_plans(int columns, int vetoes);
+    for (int i = 0; i < columns; i++) begin
+      int hp = 2 * $urandom_range(6) + 1;
+      int c = $urandom_range(COLS - 1);
+      int n = $urandom_range(1, 3);
+      if (undo_plan.exists(plan_key(hp, c))) continue;
+      for (int e = 0; e < n; e++) undo_plan[plan_key(hp, c)].push_back($urandom_range(ROWS - 1));
+    end
+    for (int i = 0; i < vetoes; i++)
+    veto_plan[plan_key(2*$urandom_range(6)+1, $urandom_range(COLS-1))] = 1;
   endfunction
 
   initial begin
@@ -734,6 +731,94 @@ module tb_itr;
     rst_n = 1;
     tick(10);
 
+`ifdef CGF_SMALL
+    // Reduced build: one info row and column, so the patterns are placed anywhere in the array
+    err_map.delete();
+    run_block(opt("clean block", 1));
+
+    err_map.delete();
+    random_errors(30, 3);
+    run_block(opt("at most 3 per row", 1));
+
+    err_map.delete();
+    heavy_rows(3, 5, 2, 5);
+    random_errors(6, 2);
+    run_block(opt("5-error rows"));
+
+    err_map.delete();
+    dead_pattern(4, 4, 2);
+    run_block(opt("4x4 dead pattern", 2));
+
+    err_map.delete();
+    for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) add_err(9 + 2 * i, 2 + 4 * j);
+    add_err(0, 0);
+    add_err(0, COLS - 1);
+    add_err(ROWS - 1, COLS - 1);
+    add_err(ROWS - 1, 0);
+    run_block(opt("parity corners", 1));
+
+    err_map.delete();
+    random_errors(40, 0);
+    o = opt("cut before hand_c");
+    o.cut_after_b = 4;
+    run_block(o);
+    err_map.delete();
+    run_block(opt("clean after cut", 1));
+    err_map.delete();
+    random_errors(30, 3);
+    run_block(opt("correctable after cut", 1));
+
+    err_map.delete();
+    random_errors(20, 3);
+    o = opt("not ok at hand_c");
+    o.ok_c = 0;
+    run_block(o);
+    err_map.delete();
+    random_errors(20, 3);
+    o = opt("not ok at hand_b");
+    o.ok_b = 0;
+    run_block(o);
+    err_map.delete();
+    random_errors(20, 3);
+    run_block(opt("correctable after not ok", 1));
+
+    err_map.delete();
+    random_errors(60, 0);
+    o = opt("cut in column pass 3");
+    o.cut_after_c = TAIL_CYCLES + 4 * HP_CYCLES + 2;
+    run_block(o);
+    err_map.delete();
+    random_errors(60, 0);
+    o = opt("reset in row pass 2");
+    o.reset_after_c = TAIL_CYCLES + HP_CYCLES + 3;
+    run_block(o);
+    err_map.delete();
+    random_errors(30, 3);
+    run_block(opt("correctable after reset", 1));
+
+    err_map.delete();
+    heavy_rows(2, 4, 3, 7);
+    random_errors(10, 3);
+    for (int k = 0; k < NSOLV; k++)
+    for (int i = 0; i < 3; i++) undo_plan[plan_key(1, NSOLV+k)].push_back(1 + 5 * i + k);
+    for (int k = 0; k < NSOLV; k += 2) undo_plan[plan_key(3, 2*NSOLV+k)].push_back(8 + k);
+    foreach (err_map[e]) if (e / GRID == 3) veto_plan[plan_key(1, e%GRID)] = 1;
+    for (int c = 0; c < COLS; c += 3) veto_plan[plan_key(13, c)] = 1;
+    undo_plan[plan_key(13, 7)].push_back(12);
+    run_block(opt("undo and veto"));
+    undo_plan.delete();
+    veto_plan.delete();
+
+    // Random blocks, a quarter of them with random undos and vetoes
+    for (int b = 0; b < 120; b++) begin
+      err_map.delete();
+      random_errors(small_counts[b%6], 0);
+      if (b % 4 == 3) random_plans(12, 6);
+      run_block(opt($sformatf("random %0d errors", small_counts[b%6])));
+      undo_plan.delete();
+      veto_plan.delete();
+    end
+`else
     err_map.delete();
     run_block(opt("clean block", 1));
 
@@ -846,6 +931,7 @@ module tb_itr;
     err_map.delete();
     random_errors(300, 3);
     run_block(opt("correctable after undo", 1));
+`endif
 
     tick(20);
     if (errors == 0) begin

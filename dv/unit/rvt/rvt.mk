@@ -14,7 +14,7 @@ RVT_LINT_WAIVE := -Wno-UNUSEDPARAM
 
 TEST_TARGETS += test-rvt
 LINT_TARGETS += lint-rvt
-.PHONY: test-rvt lint-rvt
+.PHONY: test-rvt test-rvt-small elab-rvt-small lint-rvt
 
 $(RVT_BUILD)/tb_rvt: $(RVT_RTL) $(RVT_ITR_RTL) $(RVT_TB) $(RVT_MODEL_SRC) \
 		$(wildcard rtl/include/*.vh rtl/itr/*.vh dv/model/*.h dv/model/*.svh)
@@ -24,11 +24,35 @@ $(RVT_BUILD)/tb_rvt: $(RVT_RTL) $(RVT_ITR_RTL) $(RVT_TB) $(RVT_MODEL_SRC) \
 		--top-module tb_rvt -Mdir $(RVT_BUILD)/obj -o ../tb_rvt \
 		$(RVT_TB) $(RVT_ITR_RTL) $(RVT_RTL) $(RVT_MODEL_SRC)
 
-test-rvt: $(RVT_BUILD)/tb_rvt
+test-rvt: $(RVT_BUILD)/tb_rvt test-rvt-small
 	$(RVT_BUILD)/tb_rvt +blocks=$(RVT_BLOCKS) +verilator+seed+$(RVT_SEED) +verilator+rand+reset+2 \
 		| tee $(RVT_BUILD)/tb_rvt.log
 	@grep -q '^PASS tb_rvt' $(RVT_BUILD)/tb_rvt.log
 
+# Reduced build: cgf_rvt alone against the reverting rules, then a structural check of the netlist
+RVT_SMALL_TB := dv/unit/itr/itr_tb_pkg.sv dv/checkers/cgf_rvt_chk.sv dv/unit/rvt/tb_rvt_small.sv
+
+$(RVT_BUILD)/small/tb_rvt_small: $(RVT_RTL) $(RVT_SMALL_TB) $(wildcard rtl/include/*.vh)
+	@mkdir -p $(RVT_BUILD)/small
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--x-assign unique --x-initial unique --unroll-count 4 +define+CGF_SMALL -Irtl/include \
+		--top-module tb_rvt_small -Mdir $(RVT_BUILD)/small/obj -o ../tb_rvt_small \
+		$(RVT_SMALL_TB) $(RVT_RTL)
+
+test-rvt-small: $(RVT_BUILD)/small/tb_rvt_small elab-rvt-small
+	$(RVT_BUILD)/small/tb_rvt_small +seed=$(RVT_SEED) +verilator+seed+$(RVT_SEED) \
+		+verilator+rand+reset+2 | tee $(RVT_BUILD)/small/tb_rvt_small.log
+	@grep -q '^PASS tb_rvt_small' $(RVT_BUILD)/small/tb_rvt_small.log
+
+elab-rvt-small:
+	@mkdir -p $(RVT_BUILD)/small
+	$(YOSYS) -q -l $(RVT_BUILD)/small/elab.log \
+		-p 'read_slang -Irtl/include -D CGF_SMALL --top cgf_rvt $(RVT_RTL); script syn/elab_check.ys'
+
 lint-rvt:
 	$(VERILATOR) --lint-only -Wall $(RVT_LINT_WAIVE) -Irtl/include --top-module cgf_rvt $(RVT_RTL)
+	$(VERILATOR) --lint-only -Wall $(RVT_LINT_WAIVE) -Irtl/include +define+CGF_SMALL \
+		--top-module cgf_rvt $(RVT_RTL)
 	$(SLANG) -q -Irtl/include --top cgf_rvt $(RVT_RTL)
+	$(SLANG) -q -Irtl/include -D CGF_SMALL --top cgf_rvt $(RVT_RTL)
+	$(SLANG) -q -Irtl/include -D CGF_SMALL --top tb_rvt_small $(RVT_RTL) $(RVT_SMALL_TB)

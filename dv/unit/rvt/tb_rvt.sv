@@ -161,26 +161,10 @@ module tb_rvt;
   `include "cgf_model_dpi.svh"
 
   // Cycle count, watchdog, errors
-  int cyc = 0;
-  int errors = 0;
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (cyc > WATCHDOG) $fatal(1, "FAIL tb_rvt: watchdog at cycle %0d", cyc);
   end
-
-  function automatic void fail_msg(string msg);
-    errors++;
-    if (errors <= 40) $display("ERROR [%0d] %s", cyc, msg);
-    if (errors >= 1000) $fatal(1, "FAIL tb_rvt: stopped after %0d errors", errors);
-  endfunction
-
-  function automatic int key(int r, int c);
-    return r * GRID + c;
-  endfunction
-
-  function automatic bit in_array(int r, int c);
-    return r >= 0 && r < ROWS && c >= 0 && c < COLS && !(r == 0 && c < VZ);
-  endfunction
 
   // Error pattern, and the flips that reach the bitmap side
   bit err_map[int];
