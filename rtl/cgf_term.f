@@ -6,6 +6,7 @@
 rtl/lib/cgf_ram_1p.v
 rtl/lib/cgf_ram_1r1w.v
 rtl/lib/cgf_rst_sync.v
+rtl/lib/cgf_sync.v
 rtl/enc/cgf_enc_row.v
 rtl/enc/cgf_enc_col.v
 rtl/enc/cgf_enc.v
@@ -50,8 +51,10 @@ rtl/rs/cgf_rs_chien.v
 rtl/rs/cgf_rs_dec.v
 rtl/rs/cgf_rs.v
 rtl/pm/cgf_pm_popcnt.v
+rtl/pm/cgf_pm_rs.v
 rtl/pm/cgf_pm.v
 rtl/csr/cgf_csr_rst.v
 rtl/csr/cgf_csr.v
 rtl/csr/cgf_csr_loop.v
+rtl/top/cgf_core.v
 rtl/top/cgf_term_top.v

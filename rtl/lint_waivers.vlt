@@ -1,9 +1,7 @@
 `verilator_config
 
-// The block number is for the mode change logic, not built yet. The monitors count parity from the
-// parity word index, so nothing takes the last-word flag.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rxa_info_blk*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rxa_par_last*"
+// The monitors count parity from the parity word index, so nothing takes the last-word flag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_core.v" -match "*rxa_par_last*"
 
 // A reset synchronizer shifts the same flops that drive the asynchronous resets downstream
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/cgf_rst_sync.v"
@@ -16,5 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/cgf_csr.v" -match "*paddr*"
 lint_off -rule SYNCASYNCNET -file "*rtl/csr/cgf_csr_rst.v"
 
 // The RS record's symbol and FEC bit counts are for the monitors, which are not connected yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rs_rec_symbols*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_term_top.v" -match "*rs_rec_fec_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_core.v" -match "*rs_rec_symbols*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_core.v" -match "*rs_rec_fec_*"

@@ -7,20 +7,29 @@ module cgf_pm_chk (
     buf_pm_start_slot,
     buf_pm_info_valid,
     buf_pm_info_slot,
+    buf_pm_rs_split,
+    buf_pm_rs_end,
+    buf_pm_rs_row,
     buf_pm_done,
     buf_pm_done_slot,
     pm_blk_valid,
+    pm_row_valid,
     pm_lat_valid,
     pm_lat_ones,
     pm_lat_zeros,
     pm_lat_blocks,
     pm_lat_uncorr,
+    pm_lat_rs_symbols,
+    pm_lat_rs_corr,
+    pm_lat_rs_uncorr,
+    pm_lat_rs_rows,
     pm_sd,
     pm_sf
 );
 
   localparam int Slots = 3;
   localparam int ResultLatency = 4;
+  localparam int RowLatency = 5;
 
   input logic clk;
   input logic rst_n;
@@ -29,14 +38,22 @@ module cgf_pm_chk (
   input logic [1:0] buf_pm_start_slot;
   input logic buf_pm_info_valid;
   input logic [1:0] buf_pm_info_slot;
+  input logic [2:0] buf_pm_rs_split;
+  input logic buf_pm_rs_end;
+  input logic buf_pm_rs_row;
   input logic buf_pm_done;
   input logic [1:0] buf_pm_done_slot;
   input logic pm_blk_valid;
+  input logic pm_row_valid;
   input logic pm_lat_valid;
   input logic [31:0] pm_lat_ones;
   input logic [31:0] pm_lat_zeros;
   input logic [31:0] pm_lat_blocks;
   input logic [31:0] pm_lat_uncorr;
+  input logic [31:0] pm_lat_rs_symbols;
+  input logic [31:0] pm_lat_rs_corr;
+  input logic [31:0] pm_lat_rs_uncorr;
+  input logic [31:0] pm_lat_rs_rows;
   input logic pm_sd;
   input logic pm_sf;
 
@@ -60,6 +77,23 @@ module cgf_pm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) buf_pm_done |-> buf_pm_done_slot < Slots)
   else $error("cgf_pm_chk: buf_pm_done for no slot");
 
+  // RS words hold one to four lanes of their first frame row, and all four unless that row ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_pm_info_valid |-> buf_pm_rs_split >= 3'd1 && buf_pm_rs_split <= 3'd4)
+  else $error("cgf_pm_chk: RS split %0d out of range", buf_pm_rs_split);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_pm_info_valid && !buf_pm_rs_end |-> buf_pm_rs_split == 3'd4)
+  else $error("cgf_pm_chk: RS word split without a row end");
+
+  // One RS row event a fixed time after each counted row end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_pm_info_valid && buf_pm_rs_end && buf_pm_rs_row |-> ##RowLatency pm_row_valid)
+  else $error("cgf_pm_chk: no row event after an RS row end");
+  assert property (@(posedge clk) disable iff (!rst_n) pm_row_valid |-> $past(
+      buf_pm_info_valid && buf_pm_rs_end && buf_pm_rs_row, RowLatency
+  ))
+  else $error("cgf_pm_chk: RS row event without a row end");
+
   // A slot's sums are read out before a new block of that slot clears them
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -74,11 +108,24 @@ module cgf_pm_chk (
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {pm_lat_valid, pm_lat_ones, pm_lat_zeros, pm_lat_blocks, pm_lat_uncorr, pm_sd, pm_sf}
+      {
+        pm_lat_valid,
+        pm_lat_ones,
+        pm_lat_zeros,
+        pm_lat_blocks,
+        pm_lat_uncorr,
+        pm_sd,
+        pm_sf,
+        pm_lat_rs_symbols,
+        pm_lat_rs_corr,
+        pm_lat_rs_uncorr,
+        pm_lat_rs_rows
+      }
   ))
   else $error("cgf_pm_chk: unknown output");
 
   cover property (@(posedge clk) disable iff (!rst_n) pm_tick && pm_blk_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) pm_tick && pm_row_valid);
   cover property (@(posedge clk) disable iff (!rst_n) $rose(pm_sd));
   cover property (@(posedge clk) disable iff (!rst_n) $fell(pm_sf));
 
@@ -92,14 +139,22 @@ bind cgf_pm cgf_pm_chk u_cgf_pm_chk (
     .buf_pm_start_slot(buf_pm_start_slot),
     .buf_pm_info_valid(buf_pm_info_valid),
     .buf_pm_info_slot (buf_pm_info_slot),
+    .buf_pm_rs_split  (buf_pm_rs_split),
+    .buf_pm_rs_end    (buf_pm_rs_end),
+    .buf_pm_rs_row    (buf_pm_rs_row),
     .buf_pm_done      (buf_pm_done),
     .buf_pm_done_slot (buf_pm_done_slot),
     .pm_blk_valid     (pm_blk_valid_q),
+    .pm_row_valid     (rs_pm_valid),
     .pm_lat_valid     (pm_lat_valid),
     .pm_lat_ones      (pm_lat_ones),
     .pm_lat_zeros     (pm_lat_zeros),
     .pm_lat_blocks    (pm_lat_blocks),
     .pm_lat_uncorr    (pm_lat_uncorr),
+    .pm_lat_rs_symbols(pm_lat_rs_symbols),
+    .pm_lat_rs_corr   (pm_lat_rs_corr),
+    .pm_lat_rs_uncorr (pm_lat_rs_uncorr),
+    .pm_lat_rs_rows   (pm_lat_rs_rows),
     .pm_sd            (pm_sd),
     .pm_sf            (pm_sf)
 );

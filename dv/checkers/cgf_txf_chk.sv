@@ -16,7 +16,8 @@ module cgf_txf_chk #(
     input logic sts_fec_pending,
     input logic cfg_fec_commit,
     input logic sts_tx_underrun,
-    input logic [15:0] sts_tx_discard
+    input logic [15:0] sts_tx_discard,
+    input logic rgn_slave
 );
 
   // Requests seen after reset, D_TX deep
@@ -78,6 +79,17 @@ module cgf_txf_chk #(
       s_axis_tuser0
   ));
 
+  // In the regenerator every readout word meets its own info slot
+  a_slave_word_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgn_slave && s_axis_tvalid && tx_line_req |-> s_axis_tready);
+
+  a_slave_no_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) rgn_slave |-> !sts_tx_underrun);
+
+  a_slave_no_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) rgn_slave |-> sts_tx_discard == '0);
+
 endmodule
 
 bind cgf_txf cgf_txf_chk u_txf_chk (
@@ -95,5 +107,6 @@ bind cgf_txf cgf_txf_chk u_txf_chk (
     .sts_fec_pending(sts_fec_pending),
     .cfg_fec_commit (cfg_fec_commit),
     .sts_tx_underrun(sts_tx_underrun),
-    .sts_tx_discard (sts_tx_discard)
+    .sts_tx_discard (sts_tx_discard),
+    .rgn_slave      (rgn_slave)
 );

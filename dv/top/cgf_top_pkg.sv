@@ -41,6 +41,22 @@ package cgf_top_pkg;
     output int ones,
     output int zeros
   );
+  import "DPI-C" function void cgf_top_pm_rs_on(input chandle pm);
+  import "DPI-C" function int cgf_top_pm_frow(
+    input chandle pm,
+    input int frow,
+    output int ones,
+    output int zeros,
+    output int fec_ones,
+    output int fec_zeros,
+    output int symbols,
+    output int corr_cws,
+    output int uncorr_cws,
+    output int exp_ones,
+    output int exp_zeros,
+    output int heavy_cws,
+    output int disagree_cws
+  );
 
   // Reverting events of a directed case in the reference decoder (cgf_top_case.c)
   import "DPI-C" function void cgf_top_case_clear();

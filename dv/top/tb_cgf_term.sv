@@ -123,18 +123,18 @@ module tb_cgf_term;
   );
 
   // Datapath status inside the top, which the tests follow cycle by cycle
-  assign sts_inj_count = dut.sts_inj_count;
-  assign sts_tx_underrun = dut.sts_tx_underrun;
-  assign sts_tx_discard = dut.sts_tx_discard;
-  assign sts_oof = dut.sts_oof;
-  assign sts_lof = dut.sts_lof;
-  assign sts_oom = dut.sts_oom;
-  assign sts_flip_oob = dut.sts_flip_oob;
-  assign sts_fec_mode_tx = dut.sts_fec_mode_tx;
-  assign sts_fec_mode_rx = dut.sts_fec_mode_rx;
-  assign sts_fec_pending = dut.sts_fec_pending;
-  assign sts_rs_corrected = dut.sts_rs_corrected;
-  assign sts_rs_uncorrectable = dut.sts_rs_uncorrectable;
+  assign sts_inj_count = dut.u_core.sts_inj_count;
+  assign sts_tx_underrun = dut.u_core.sts_tx_underrun;
+  assign sts_tx_discard = dut.u_core.sts_tx_discard;
+  assign sts_oof = dut.u_core.sts_oof;
+  assign sts_lof = dut.u_core.sts_lof;
+  assign sts_oom = dut.u_core.sts_oom;
+  assign sts_flip_oob = dut.u_core.sts_flip_oob;
+  assign sts_fec_mode_tx = dut.u_core.sts_fec_mode_tx;
+  assign sts_fec_mode_rx = dut.u_core.sts_fec_mode_rx;
+  assign sts_fec_pending = dut.u_core.sts_fec_pending;
+  assign sts_rs_corrected = dut.u_core.sts_rs_corrected;
+  assign sts_rs_uncorrectable = dut.u_core.sts_rs_uncorrectable;
 
   // Run controls
   string test_name = "top";
@@ -153,6 +153,8 @@ module tb_cgf_term;
   string case_file = "";
   int case_block = 1;
   int lof_block = -1;
+  // With lof_test the FAS stays errored until LOF is declared and its interrupt checked
+  bit lof_test = 1'b0;
   longint burst_start = -1;
   int burst_length = 0;
   int client_drop = 0;
@@ -311,6 +313,43 @@ module tb_cgf_term;
   longint pm_lat_blocks_sum = 0;
   int pm_ticks = 0;
 
+  // Each RS event of the monitor belongs to the next frame row of an RS block, in order
+  bit pm_rs_check = 1'b0;
+  int pm_rs_next = 0;
+  int pm_rs_rows = 0;
+  int pm_rs_undecoded = 0;
+  bit pm_rs_event_dec = 1'b0;
+  int pm_rs_heavy = 0;
+  longint pm_rs_ones = 0;
+  longint pm_rs_zeros = 0;
+  longint pm_rs_symbols = 0;
+  longint pm_rs_corr = 0;
+  longint pm_rs_uncorr = 0;
+  int pm_rs_block_rows[longint];
+  int pm_rs_block_bad[longint];
+
+  // Interval counts rebuilt from the events at the monitor, in the order of the PM registers, and the
+  // SD and SF states that the model's corrected bits give
+  localparam int PM_COUNTS = 8;
+  localparam longint SFEC_CODE_BITS = 1039214;
+  localparam longint RS_FROW_BITS = 32640;
+  localparam logic [31:0] SD_THR_RESET = 32'h0041_8937;
+  localparam logic [31:0] SF_THR_RESET = 32'h00C4_9BA5;
+  longint pm_open[PM_COUNTS];
+  longint pm_closed[PM_COUNTS];
+  longint pm_open_bits = 0;
+  longint pm_open_code = 0;
+  int pm_intervals = 0;
+  logic [31:0] sd_thr = SD_THR_RESET;
+  logic [31:0] sf_thr = SF_THR_RESET;
+  bit expect_sd_sf = 1'b0;
+  bit ref_sd = 1'b0;
+  bit ref_sf = 1'b0;
+  int ref_sd_below = 0;
+  int ref_sf_below = 0;
+  int sd_changes[2];
+  int sf_changes[2];
+
 
   // Word-level failures stop printing after print_limit, run-level ones always print
   task automatic fail(input string message, input bit loud = 1'b0);
@@ -333,6 +372,12 @@ module tb_cgf_term;
   // before the aligner is back in frame. Every other block must be decoded and match the model.
   function automatic block_class_e class_of(input longint block);
     if (block == 0) return CLASS_EITHER;
+    if (lof_test && block >= lof_block) begin
+      // The frame after the first good FAS is in sync but out of multiframe
+      longint resync_block = lof_restore_frame < 0 ? block : (lof_restore_frame + 1) / CGF_BLK_FRAMES;
+      if (block <= resync_block) return CLASS_RAW;
+      if (block == resync_block + 1) return CLASS_EITHER;
+    end
     if (lof_block >= 0 && block == lof_block) return CLASS_RAW;
     if (lof_block >= 0 && block == lof_block + 1) return CLASS_EITHER;
     return CLASS_DECODED;
@@ -375,6 +420,7 @@ module tb_cgf_term;
     if ($value$plusargs("case=%s", text)) case_file = text;
     void'($value$plusargs("case_block=%d", case_block));
     void'($value$plusargs("lof_block=%d", lof_block));
+    lof_test = $test$plusargs("lof_test") && lof_block >= 0;
     void'($value$plusargs("burst_start=%d", burst_start));
     void'($value$plusargs("burst_length=%d", burst_length));
     void'($value$plusargs("client_drop=%d", client_drop));
@@ -532,8 +578,11 @@ module tb_cgf_term;
     end
 
     // Six bad FAS in a row from frame 1 of the block
+    if (lof_test && lof_stage >= LOF_RESTORE && lof_restore_frame < 0 && tx_words % CGF_FRAME_WORDS == 0 &&
+        frame > CGF_BLK_FRAMES * lof_block + 6)
+      lof_restore_frame = frame;
     if (lof_block >= 0 && tx_words % CGF_FRAME_WORDS == 0 && frame >= CGF_BLK_FRAMES * lof_block + 1 &&
-        frame <= CGF_BLK_FRAMES * lof_block + 6)
+        (frame <= CGF_BLK_FRAMES * lof_block + 6 || (lof_test && lof_restore_frame < 0)))
     begin
       hit[511-:CGF_FAS_BITS] = ~hit[511-:CGF_FAS_BITS];
       injected += CGF_FAS_BITS;
@@ -637,15 +686,15 @@ module tb_cgf_term;
     if (!rst_n || (mode_reset && epoch > 0)) return;
 
     if (client_loop) begin
-      if (dut.txf_info_valid && !loop_xfer_prev) underrun_seen = 1'b1;
-      loop_xfer_prev = dut.loop_s_tvalid && dut.loop_s_tready;
-      if (dut.txf_info_valid) begin
+      if (dut.u_core.txf_info_valid && !loop_xfer_prev) underrun_seen = 1'b1;
+      loop_xfer_prev = dut.u_core.loop_s_tvalid && dut.u_core.loop_s_tready;
+      if (dut.u_core.txf_info_valid) begin
         int slot = int'(tx_slot % CGF_FRAME_INFO_WORDS);
         if (first_tready < 0) first_tready = cycle - 1;
         xfer_cycle[tx_slot] = cycle - 1;
-        void'(cgf_dpi_tx_push(model_tx, dut.txf_info_data, slot == 0));
+        void'(cgf_dpi_tx_push(model_tx, dut.u_core.txf_info_data, slot == 0));
         fec_tx_pushed(tx_slot);
-        loop_slot(dut.txf_info_data, slot);
+        loop_slot(dut.u_core.txf_info_data, slot);
         tx_slot++;
       end
     end else if (s_axis_tready) begin
@@ -940,6 +989,8 @@ module tb_cgf_term;
         pending.push_back(due);
       end
 
+      if (lof_test && rx_words % CGF_FRAME_WORDS == 0) rx_frame_cycles.push_back(at);
+
       // Last input word of a block
       begin
         longint last = rx_words - (offset > 0 ? 1 : 0);
@@ -979,7 +1030,10 @@ module tb_cgf_term;
   function automatic bit run_done();
     longint key = key_of(last_block);
     if (reset_word >= 0 && epoch == 0) return 1'b0;
-    if (pm_check && !pm_taken.exists(key) && class_of(last_block) == CLASS_DECODED) return 1'b0;
+    if (lof_test && lof_stage != LOF_DONE) return 1'b0;
+    if (pm_check && !pm_taken.exists(key) && class_of(last_block) == CLASS_DECODED && block_mode(last_block) != 1)
+      return 1'b0;
+    if (pm_rs_check && block_mode(last_block) == 1 && pm_rs_next < (last_block + 1) * CGF_BLK_FROWS) return 1'b0;
     if (pm_check && cycle < pm_result_cycle + 2) return 1'b0;
     return stats.exists(key) && stats[key].out_words + stats[key].oof_words >= CGF_BLK_INFO_WORDS;
   endfunction
@@ -1210,11 +1264,20 @@ module tb_cgf_term;
 
     fec_model_counts(0, last_block, corrected, uncorr);
     fec_model_counts(last_block + 1, started - 1, tail_corrected, tail_uncorr);
-    if (tail_corrected != 0 || tail_uncorr != 0)
+    // The injector keeps hitting the blocks after the last one, so with it on the counters can only
+    // be bounded by the blocks read out and the blocks the model has taken in
+    if ((tail_corrected != 0 || tail_uncorr != 0) && (cfg_inj_rand_en || cfg_inj_mask_en)) begin
+      if (longint'(sts_rs_corrected) < corrected || longint'(sts_rs_corrected) > corrected + tail_corrected ||
+          longint'(sts_rs_uncorrectable) < uncorr || longint'(sts_rs_uncorrectable) > uncorr + tail_uncorr)
+        fail($sformatf(
+             "sts_rs_corrected %0d and sts_rs_uncorrectable %0d, model %0d..%0d and %0d..%0d",
+             sts_rs_corrected, sts_rs_uncorrectable, corrected, corrected + tail_corrected, uncorr,
+             uncorr + tail_uncorr), 1'b1);
+    end else if (tail_corrected != 0 || tail_uncorr != 0) begin
       fail($sformatf(
            "RS counts in blocks after block %0d, so the counters cannot be compared", last_block),
            1'b1);
-    if (longint'(sts_rs_corrected) != corrected || longint'(sts_rs_uncorrectable) != uncorr)
+    end else if (longint'(sts_rs_corrected) != corrected || longint'(sts_rs_uncorrectable) != uncorr)
       fail($sformatf(
            "sts_rs_corrected %0d and sts_rs_uncorrectable %0d, model %0d and %0d",
            sts_rs_corrected,
@@ -1291,6 +1354,10 @@ module tb_cgf_term;
     int word = 0;
     cgf_rng mask_rng;
     pm_check = $test$plusargs("pm_check");
+    pm_rs_check = $test$plusargs("pm_rs_check");
+    expect_sd_sf = $test$plusargs("expect_sd_sf");
+    void'($value$plusargs("sd_thr=%h", sd_thr));
+    void'($value$plusargs("sf_thr=%h", sf_thr));
     void'($value$plusargs("pm_tick_period=%d", pm_tick_period));
     if ($value$plusargs("inj_rand_thr=%h", value)) begin
       cfg_inj_rand_en  = 1'b1;
@@ -1310,6 +1377,7 @@ module tb_cgf_term;
   task automatic pm_epoch();
     if (pm_errors != null) cgf_top_pm_free(pm_errors);
     pm_errors = cgf_top_pm_new();
+    if (pm_rs_check) cgf_top_pm_rs_on(pm_errors);
     inj_state = 16'hACE1;
     inj_words = 0;
     inj_bits = 0;
@@ -1345,18 +1413,18 @@ module tb_cgf_term;
     int zeros;
     int want_ones;
     int want_zeros;
-    if (dut.u_pm.pm_lat_valid) begin
-      pm_lat_ones_sum += dut.u_pm.pm_lat_ones;
-      pm_lat_zeros_sum += dut.u_pm.pm_lat_zeros;
-      pm_lat_blocks_sum += dut.u_pm.pm_lat_blocks;
+    if (dut.u_core.u_pm.pm_lat_valid) begin
+      pm_lat_ones_sum += dut.u_core.u_pm.pm_lat_ones;
+      pm_lat_zeros_sum += dut.u_core.u_pm.pm_lat_zeros;
+      pm_lat_blocks_sum += dut.u_core.u_pm.pm_lat_blocks;
       pm_ticks++;
     end
-    if (!dut.u_pm.pm_blk_valid_q) return;
+    if (!dut.u_core.u_pm.pm_blk_valid_q) return;
     pm_results++;
     pm_result_cycle = cycle;
-    ones  = int'(dut.u_pm.pm_blk_ones_q);
-    zeros = int'(dut.u_pm.pm_blk_zeros_q);
-    if (dut.u_pm.pm_blk_decoded_q) begin
+    ones  = int'(dut.u_core.u_pm.pm_blk_ones_q);
+    zeros = int'(dut.u_core.u_pm.pm_blk_zeros_q);
+    if (dut.u_core.u_pm.pm_blk_decoded_q) begin
       pm_blk_ones += ones;
       pm_blk_zeros += zeros;
       pm_blk_count++;
@@ -1370,23 +1438,28 @@ module tb_cgf_term;
     block = pm_last_out % BLOCK_KEY;
     if (cycle - pm_last_out_cycle < pm_delay_min) pm_delay_min = int'(cycle - pm_last_out_cycle);
     if (cycle - pm_last_out_cycle > pm_delay_max) pm_delay_max = int'(cycle - pm_last_out_cycle);
-    if (!dut.u_pm.pm_blk_decoded_q) begin
-      if (class_of(block) == CLASS_DECODED) fail($sformatf("block %0d counted as not decoded", block));
+    if (!dut.u_core.u_pm.pm_blk_decoded_q) begin
+      if (class_of(block) == CLASS_DECODED && block_mode(block) != 1)
+        fail($sformatf("block %0d counted as not decoded", block));
       return;
     end
-    if (dut.u_pm.pm_blk_uncorr_q != (stats[pm_last_out].model_uncorr != 0) ||
+    if (block_mode(block) == 1) begin
+      fail($sformatf("RS block %0d counted as a decoded super-FEC block", block));
+      return;
+    end
+    if (dut.u_core.u_pm.pm_blk_uncorr_q != (stats[pm_last_out].model_uncorr != 0) ||
         ones != stats[pm_last_out].model_ones || zeros != stats[pm_last_out].model_zeros)
       fail($sformatf(
            "block %0d: corrected ones %0d zeros %0d uncorrectable %0b, model %0d %0d %0d",
            block,
            ones,
            zeros,
-           dut.u_pm.pm_blk_uncorr_q,
+           dut.u_core.u_pm.pm_blk_uncorr_q,
            stats[pm_last_out].model_ones,
            stats[pm_last_out].model_zeros,
            stats[pm_last_out].model_uncorr
            ));
-    if (dut.u_pm.pm_blk_uncorr_q) return;
+    if (dut.u_core.u_pm.pm_blk_uncorr_q) return;
     if (cgf_top_pm_block(pm_errors, int'(block), want_ones, want_zeros) == 0) begin
       fail($sformatf("block %0d: errors on its code bits not all sent yet", block));
     end else if (ones != want_ones || zeros != want_zeros) begin
@@ -1412,27 +1485,236 @@ module tb_cgf_term;
     if (!pm_check) return;
     for (int block = 1; block <= last_block; block++) begin
       longint key = key_of(block);
-      if (class_of(block) != CLASS_DECODED) continue;
+      if (class_of(block) != CLASS_DECODED || block_mode(block) == 1) continue;
       due++;
       if (!pm_taken.exists(key)) fail($sformatf("block %0d has no monitor result", block), 1'b1);
     end
-    if (pm_lat_ones_sum + dut.u_pm.pm_ones_q != pm_blk_ones ||
-        pm_lat_zeros_sum + dut.u_pm.pm_zeros_q != pm_blk_zeros ||
-        pm_lat_blocks_sum + dut.u_pm.pm_blocks_q != pm_blk_count)
+    if (pm_lat_ones_sum + dut.u_core.u_pm.pm_ones_q != pm_blk_ones + pm_rs_ones ||
+        pm_lat_zeros_sum + dut.u_core.u_pm.pm_zeros_q != pm_blk_zeros + pm_rs_zeros ||
+        pm_lat_blocks_sum + dut.u_core.u_pm.pm_blocks_q != pm_blk_count)
       fail($sformatf(
            "latched counters over %0d ticks and the open interval give %0d ones %0d zeros %0d blocks, results %0d %0d %0d",
            pm_ticks,
-           pm_lat_ones_sum + dut.u_pm.pm_ones_q,
-           pm_lat_zeros_sum + dut.u_pm.pm_zeros_q,
-           pm_lat_blocks_sum + dut.u_pm.pm_blocks_q,
-           pm_blk_ones,
-           pm_blk_zeros,
+           pm_lat_ones_sum + dut.u_core.u_pm.pm_ones_q,
+           pm_lat_zeros_sum + dut.u_core.u_pm.pm_zeros_q,
+           pm_lat_blocks_sum + dut.u_core.u_pm.pm_blocks_q,
+           pm_blk_ones + pm_rs_ones,
+           pm_blk_zeros + pm_rs_zeros,
            pm_blk_count
            ), 1'b1);
     if (pm_compared == 0) fail("no block counts compared", 1'b1);
+    if (pm_tick_period > 0 && pm_intervals == 0) fail("no PM interval compared", 1'b1);
     $display(
         "%s corrected bits: %0d of %0d blocks equal to the injected errors, %0d ones and %0d zeros, %0d injector bits, %0d ticks, result %0d..%0d cycles after word 1911",
         test_name, pm_compared, due, pm_ones, pm_zeros, inj_bits, pm_ticks, pm_delay_min, pm_delay_max);
+    $display("%s intervals: %0d compared, SD declared %0d and cleared %0d times, SF %0d and %0d", test_name,
+             pm_intervals, sd_changes[1], sd_changes[0], sf_changes[1], sf_changes[0]);
+    if (expect_sd_sf && (sd_changes[1] == 0 || sd_changes[0] == 0 || sf_changes[1] == 0 || sf_changes[0] == 0))
+      fail("SD and SF not both declared and cleared in the run", 1'b1);
+    pm_rs_report();
+  endtask
+
+  // Mode of a received block in the model, -1 before the block starts
+  function automatic int block_mode(input longint block);
+    int mode;
+    int bypass;
+    int corrected;
+    int uncorr;
+    int vote_mode;
+    int vote_dist;
+    int vote_count;
+    if (block < 0 || model_rx == null) return -1;
+    if (cgf_dpi_rx_block_status(
+            model_rx, int'(block), mode, bypass, corrected, uncorr, vote_mode, vote_dist, vote_count
+        ) != 0)
+      return -1;
+    return mode;
+  endfunction
+
+  // Every frame row of an RS block is counted. Rows 0 to 17 after a super-FEC block carry that block's
+  // parity, so they are not RS decoded and count 16 uncorrectable codewords and nothing else.
+  localparam int FROW_SFEC = 0;
+  localparam int FROW_RS_UNDECODED = 1;
+  localparam int FROW_RS = 2;
+
+  function automatic int frow_kind(input int frow);
+    longint block = frow / CGF_BLK_FROWS;
+    if (block_mode(block) != 1) return FROW_SFEC;
+    if (frow % CGF_BLK_FROWS < CGF_PAR_LAG && block_mode(block - 1) != 1) return FROW_RS_UNDECODED;
+    return FROW_RS;
+  endfunction
+
+  task automatic sample_pm_rs();
+    int frow;
+    int limit;
+    int ones;
+    int zeros;
+    int fec_ones;
+    int fec_zeros;
+    int symbols;
+    int corr;
+    int uncorr;
+    int want_ones;
+    int want_zeros;
+    int heavy;
+    int disagree;
+    longint block;
+    if (!pm_rs_check || !dut.u_core.u_pm.rs_pm_valid) return;
+    limit = cgf_dpi_rx_started(model_rx) * CGF_BLK_FROWS;
+    while (pm_rs_next < limit && frow_kind(pm_rs_next) == FROW_SFEC) pm_rs_next++;
+    if (pm_rs_next >= limit) begin
+      fail("RS event at the monitor with no frame row of an RS block left in the model", 1'b1);
+      return;
+    end
+    frow  = pm_rs_next++;
+    block = frow / CGF_BLK_FROWS;
+    if (!pm_rs_block_rows.exists(block)) begin
+      pm_rs_block_rows[block] = 0;
+      pm_rs_block_bad[block]  = 0;
+    end
+    pm_rs_block_rows[block]++;
+    pm_rs_event_dec = frow_kind(frow) == FROW_RS;
+    if (!pm_rs_event_dec) begin
+      pm_rs_undecoded++;
+      pm_rs_uncorr += dut.u_core.u_pm.rs_pm_uncorr;
+      if (dut.u_core.u_pm.rs_pm_ones != 0 || dut.u_core.u_pm.rs_pm_zeros != 0 || dut.u_core.u_pm.rs_pm_symbols != 0 ||
+          dut.u_core.u_pm.rs_pm_corr != 0 || dut.u_core.u_pm.rs_pm_uncorr != 16) begin
+        pm_rs_block_bad[block]++;
+        fail($sformatf(
+             "block %0d frame row %0d (not RS decoded): ones %0d zeros %0d symbols %0d corrected %0d uncorrectable %0d, expected 16 uncorrectable and nothing else",
+             block, frow % CGF_BLK_FROWS, dut.u_core.u_pm.rs_pm_ones, dut.u_core.u_pm.rs_pm_zeros,
+             dut.u_core.u_pm.rs_pm_symbols, dut.u_core.u_pm.rs_pm_corr, dut.u_core.u_pm.rs_pm_uncorr));
+      end
+      return;
+    end
+    if (cgf_top_pm_frow(
+            pm_errors, frow, ones, zeros, fec_ones, fec_zeros, symbols, corr, uncorr, want_ones,
+            want_zeros, heavy, disagree
+        ) == 0) begin
+      fail($sformatf("frame row %0d (block %0d) not yet sent when its RS record came", frow, block));
+      pm_rs_block_bad[block]++;
+      return;
+    end
+    if (disagree != 0)
+      fail($sformatf("model corrects %0d codewords of frame row %0d differently from the injected errors",
+                     disagree, frow));
+    if (int'(dut.u_core.u_pm.rs_pm_ones) != want_ones || int'(dut.u_core.u_pm.rs_pm_zeros) != want_zeros ||
+        int'(dut.u_core.u_pm.rs_pm_symbols) != symbols || int'(dut.u_core.u_pm.rs_pm_corr) != corr ||
+        int'(dut.u_core.u_pm.rs_pm_uncorr) != uncorr) begin
+      pm_rs_block_bad[block]++;
+      fail($sformatf(
+           "block %0d frame row %0d: RS record ones %0d zeros %0d symbols %0d corrected %0d uncorrectable %0d, expected %0d %0d %0d %0d %0d (FEC area %0d %0d, %0d codewords above 8 errors)",
+           block, frow % CGF_BLK_FROWS, dut.u_core.u_pm.rs_pm_ones, dut.u_core.u_pm.rs_pm_zeros, dut.u_core.u_pm.rs_pm_symbols,
+           dut.u_core.u_pm.rs_pm_corr, dut.u_core.u_pm.rs_pm_uncorr, want_ones, want_zeros, symbols, corr, uncorr,
+           fec_ones, fec_zeros, heavy));
+    end
+    pm_rs_rows++;
+    pm_rs_heavy += heavy;
+    pm_rs_ones += dut.u_core.u_pm.rs_pm_ones;
+    pm_rs_zeros += dut.u_core.u_pm.rs_pm_zeros;
+    pm_rs_symbols += dut.u_core.u_pm.rs_pm_symbols;
+    pm_rs_corr += dut.u_core.u_pm.rs_pm_corr;
+    pm_rs_uncorr += dut.u_core.u_pm.rs_pm_uncorr;
+    pm_open_bits += want_ones + want_zeros;
+  endtask
+
+  // Every frame row of the RS blocks up to last_block has had its event
+  task automatic pm_rs_report();
+    int due = 0;
+    int blocks = 0;
+    int good_blocks = 0;
+    if (!pm_rs_check) return;
+    for (int frow = CGF_BLK_FROWS; frow < (last_block + 1) * CGF_BLK_FROWS; frow++)
+      if (frow_kind(frow) == FROW_RS) due++;
+    if (due == 0) fail("no RS-decoded frame row in the run", 1'b1);
+    if (pm_rs_next < (last_block + 1) * CGF_BLK_FROWS)
+      fail($sformatf("RS events stop at frame row %0d, before the end of block %0d", pm_rs_next, last_block),
+           1'b1);
+    if (pm_rs_rows < due)
+      fail($sformatf("%0d RS-decoded frame rows counted, %0d in the run", pm_rs_rows, due), 1'b1);
+    foreach (pm_rs_block_rows[block]) begin
+      if (block < 1 || block > last_block) continue;
+      blocks++;
+      if (pm_rs_block_bad[block] == 0) good_blocks++;
+    end
+    $display(
+        "%s RS corrected bits: %0d of %0d blocks with every frame row as expected, %0d RS-decoded rows equal to the injected errors (%0d due), %0d codewords above 8 byte errors taken from the model, %0d rows not RS decoded, %0d ones %0d zeros %0d symbols, %0d corrected and %0d uncorrectable codewords",
+        test_name, good_blocks, blocks, pm_rs_rows, due, pm_rs_heavy, pm_rs_undecoded, pm_rs_ones, pm_rs_zeros,
+        pm_rs_symbols, pm_rs_corr, pm_rs_uncorr);
+  endtask
+
+  // Events at the monitor in this cycle. A tick closes the interval with the events of its own cycle,
+  // and pm_lat_valid two cycles later must show that interval and the SD and SF states after it.
+  task automatic sample_pm_interval();
+    logic [PM_COUNTS-1:0][31:0] seen;
+    if (!pm_check) return;
+    if (dut.u_core.u_pm.pm_lat_valid) begin
+      seen = {dut.u_core.u_pm.pm_lat_rs_rows, dut.u_core.u_pm.pm_lat_rs_uncorr, dut.u_core.u_pm.pm_lat_rs_corr,
+              dut.u_core.u_pm.pm_lat_rs_symbols, dut.u_core.u_pm.pm_lat_uncorr, dut.u_core.u_pm.pm_lat_blocks,
+              dut.u_core.u_pm.pm_lat_zeros, dut.u_core.u_pm.pm_lat_ones};
+      pm_intervals++;
+      foreach (pm_closed[i])
+        if (longint'(seen[i]) != pm_closed[i])
+          fail($sformatf("PM interval %0d: latched counter %0d is %0d, events give %0d", pm_intervals, i,
+                         seen[i], pm_closed[i]));
+      if (dut.u_core.u_pm.pm_sd !== ref_sd || dut.u_core.u_pm.pm_sf !== ref_sf)
+        fail($sformatf("PM interval %0d: SD %0b SF %0b, expected %0b %0b", pm_intervals, dut.u_core.u_pm.pm_sd,
+                       dut.u_core.u_pm.pm_sf, ref_sd, ref_sf));
+    end
+
+    if (dut.u_core.u_pm.pm_blk_valid_q && dut.u_core.u_pm.pm_blk_decoded_q) begin
+      longint block = pm_last_out % BLOCK_KEY;
+      pm_open[0] += dut.u_core.u_pm.pm_blk_ones_q;
+      pm_open[1] += dut.u_core.u_pm.pm_blk_zeros_q;
+      pm_open[2]++;
+      pm_open[3] += dut.u_core.u_pm.pm_blk_uncorr_q;
+      pm_open_code += SFEC_CODE_BITS;
+      if (stats.exists(pm_last_out)) pm_open_bits += stats[pm_last_out].model_ones + stats[pm_last_out].model_zeros;
+      else fail($sformatf("block result for block %0d with no model result", block));
+    end
+    if (dut.u_core.u_pm.rs_pm_valid) begin
+      pm_open[0] += dut.u_core.u_pm.rs_pm_ones;
+      pm_open[1] += dut.u_core.u_pm.rs_pm_zeros;
+      pm_open[4] += dut.u_core.u_pm.rs_pm_symbols;
+      pm_open[5] += dut.u_core.u_pm.rs_pm_corr;
+      pm_open[6] += dut.u_core.u_pm.rs_pm_uncorr;
+      if (!pm_rs_check) fail("RS event at the monitor in a test that does not follow RS frame rows");
+      if (pm_rs_event_dec) begin
+        pm_open[7]++;
+        pm_open_code += RS_FROW_BITS;
+      end
+    end
+
+    if (dut.u_core.u_pm.pm_tick) begin
+      if (pm_open_code > 0) begin
+        ref_level(ref_sd, ref_sd_below, sd_changes, over_threshold(sd_thr));
+        ref_level(ref_sf, ref_sf_below, sf_changes, over_threshold(sf_thr));
+      end
+      pm_closed = pm_open;
+      foreach (pm_open[i]) pm_open[i] = 0;
+      pm_open_bits = 0;
+      pm_open_code = 0;
+    end
+  endtask
+
+  // 2^32 C >= T W, exact
+  function automatic bit over_threshold(input logic [31:0] threshold);
+    logic [127:0] lhs = 128'(pm_open_bits) << 32;
+    logic [127:0] rhs = 128'(threshold) * 128'(pm_open_code);
+    return lhs >= rhs;
+  endfunction
+
+  // Declared by one interval over the threshold, cleared by the third in a row that is not
+  task automatic ref_level(inout bit level, inout int below, inout int changes[2], input bit over);
+    if (over) begin
+      if (!level) changes[1]++;
+      level = 1'b1;
+      below = 0;
+    end else if (level && ++below == 3) begin
+      level = 1'b0;
+      below = 0;
+      changes[0]++;
+    end
   endtask
 
   // Register port. The cfg_* variables are the tests' view of the controls, and every change is
@@ -1444,6 +1726,8 @@ module tb_cgf_term;
   localparam int REG_LOOP_CTRL = 'h010;
   localparam int REG_INJ_CTRL = 'h014;
   localparam int REG_INJ_THR = 'h018;
+  localparam int REG_SD_THR = 'h020;
+  localparam int REG_SF_THR = 'h024;
   localparam int REG_INJ_MASK0 = 'h040;
   localparam int REG_STATUS = 'h080;
   localparam int REG_INT_STATUS = 'h090;
@@ -1493,12 +1777,16 @@ module tb_cgf_term;
     reg_image[REG_FEC_CTRL] = 32'h0000_2000;
     reg_image[REG_INJ_CTRL] = '0;
     reg_image[REG_INJ_THR]  = '0;
+    reg_image[REG_SD_THR]   = SD_THR_RESET;
+    reg_image[REG_SF_THR]   = SF_THR_RESET;
     for (int n = 0; n < 16; n++) reg_image[REG_INJ_MASK0+4*n] = '0;
   endfunction
 
   task automatic apb_mirror();
     image(REG_INJ_CTRL, {cfg_inj_mask_word, cfg_inj_mask_mfas, 14'd0, cfg_inj_mask_en, cfg_inj_rand_en});
     image(REG_INJ_THR, {16'd0, cfg_inj_rand_thr});
+    image(REG_SD_THR, sd_thr);
+    image(REG_SF_THR, sf_thr);
     for (int n = 0; n < 16; n++) image(REG_INJ_MASK0 + 4 * n, cfg_inj_mask[511-32*n-:32]);
     image(REG_FEC_CTRL, {15'd0, cfg_fec_bypass, 2'd0, cfg_fec_lead, 7'd0, cfg_fec_mode});
     if (cfg_fec_commit) commit_tags.push_back(apb_push(1'b1, REG_FEC_CMD, 32'h1));
@@ -1558,7 +1846,7 @@ module tb_cgf_term;
   };
 
   function automatic logic [31:0] status_now();
-    return {21'd0, sts_fec_pending, sts_fec_mode_rx, sts_fec_mode_tx, 1'b0, dut.u_csr.sts_flip_oob, sts_tx_underrun, dut.pm_sf, dut.pm_sd, sts_oom,
+    return {21'd0, sts_fec_pending, sts_fec_mode_rx, sts_fec_mode_tx, 1'b0, dut.u_core.u_csr.sts_flip_oob, sts_tx_underrun, dut.u_core.pm_sf, dut.u_core.pm_sd, sts_oom,
             sts_lof, sts_oof};
   endfunction
 
@@ -1569,14 +1857,14 @@ module tb_cgf_term;
       'h084: return 32'(sts_tx_discard);
       'h088: return sts_rs_corrected;
       'h08C: return sts_rs_uncorrectable;
-      'h100: return dut.pm_lat_ones;
-      'h104: return dut.pm_lat_zeros;
-      'h108: return dut.pm_lat_blocks;
-      'h10C: return dut.pm_lat_uncorr;
-      'h110: return dut.pm_lat_rs_symbols;
-      'h114: return dut.pm_lat_rs_corr;
-      'h118: return dut.pm_lat_rs_uncorr;
-      'h11C: return dut.pm_lat_rs_rows;
+      'h100: return dut.u_core.pm_lat_ones;
+      'h104: return dut.u_core.pm_lat_zeros;
+      'h108: return dut.u_core.pm_lat_blocks;
+      'h10C: return dut.u_core.pm_lat_uncorr;
+      'h110: return dut.u_core.pm_lat_rs_symbols;
+      'h114: return dut.u_core.pm_lat_rs_corr;
+      'h118: return dut.u_core.pm_lat_rs_uncorr;
+      'h11C: return dut.u_core.pm_lat_rs_rows;
       default: return 'x;
     endcase
   endfunction
@@ -1603,26 +1891,29 @@ module tb_cgf_term;
   assign int_source[0] = sts_oof;
   assign int_source[1] = sts_lof;
   assign int_source[2] = sts_oom;
-  assign int_source[3] = dut.itr_blk_done && dut.itr_blk_decoded && dut.itr_blk_uncorr;
-  assign int_source[4] = dut.u_csr.sts_sd;
-  assign int_source[5] = dut.u_csr.sts_sf;
-  assign int_source[6] = dut.txf_info_valid && !int_xfer_q;
+  assign int_source[3] = dut.u_core.itr_blk_done && dut.u_core.itr_blk_decoded && dut.u_core.itr_blk_uncorr;
+  assign int_source[4] = dut.u_core.u_csr.sts_sd;
+  assign int_source[5] = dut.u_core.u_csr.sts_sf;
+  assign int_source[6] = dut.u_core.txf_info_valid && !int_xfer_q;
   assign int_source[7] = 1'b0;
-  assign int_source[8] = dut.u_csr.sts_flip_oob;
+  assign int_source[8] = dut.u_core.u_csr.sts_flip_oob;
   assign int_source[9] = sts_fec_mode_tx;
   assign int_source[10] = sts_fec_mode_rx;
   assign int_count[1] = sts_rs_uncorrectable;
   assign int_source[11] = 1'b0;
-  assign int_source[12] = dut.u_csr.pm_lat_valid;
+  assign int_source[12] = dut.u_core.u_csr.pm_lat_valid;
   assign int_count[0] = 32'(sts_tx_discard);
 
+  wire [INTS-1:0] int_clear = psel && penable && pready && pwrite && paddr == 12'(REG_INT_STATUS) ?
+      pwdata[INTS-1:0] : '0;
+
   always @(posedge clk) begin
-    int_xfer_q <= dut.loop_s_tvalid && dut.loop_s_tready;
+    int_xfer_q <= dut.u_core.loop_s_tvalid && dut.u_core.loop_s_tready;
     if (!rst_n && !presetn) begin
       int_source_q <= 13'h0005;
       int_count_q  <= '{32'd0, 32'd0};
       int_expect   <= '0;
-    end else if (!dut.u_csr.csr_dp_hold) begin
+    end else if (!dut.u_core.u_csr.csr_dp_hold) begin
       logic [INTS-1:0] events;
       int_source_q <= int_source;
       int_count_q  <= int_count;
@@ -1634,12 +1925,176 @@ module tb_cgf_term;
       events[10] = int_source[10] ^ int_source_q[10];
       events[7] = int_count[0] != int_count_q[0];
       events[11] = int_count[1] != int_count_q[1];
-      if (!dut.u_csr.csr_reg_rst_n) int_expect <= '0;
-      else if (!dut.u_csr.csr_reg_hold) int_expect <= int_expect | events;
-    end else if (!dut.u_csr.csr_reg_rst_n) begin
+      if (!dut.u_core.u_csr.csr_reg_rst_n) int_expect <= '0;
+      else if (!dut.u_core.u_csr.csr_reg_hold) int_expect <= int_expect & ~int_clear | events;
+      else int_expect <= int_expect & ~int_clear;
+    end else if (!dut.u_core.u_csr.csr_reg_rst_n) begin
       int_expect <= '0;
+    end else begin
+      int_expect <= int_expect & ~int_clear;
     end
   end
+
+  // Loss of frame at the top. Once the FAS errors have taken the aligner out of frame, every interrupt
+  // bit is cleared and only LOF is enabled, so irq must stay low until LOF is declared, rise within a
+  // few cycles of it, and drop for good once the LOF bit is written with 1.
+  // The CI build passes a short CGF_LOF_FRAMES. A build without it leaves the top's own default in
+  // place and expects the specified 2568 frames.
+`ifdef CGF_TB_LOF_FRAMES
+  defparam dut.CGF_LOF_FRAMES = `CGF_TB_LOF_FRAMES;
+  localparam int LOF_FRAMES = `CGF_TB_LOF_FRAMES;
+`else
+  localparam int LOF_FRAMES = 2568;
+`endif
+  localparam int LOF_IRQ_CYCLES = 12;
+  localparam int LOF_WAIT_OOF = 0;
+  localparam int LOF_ENABLE = 1;
+  localparam int LOF_QUIET = 2;
+  localparam int LOF_DECLARED = 3;
+  localparam int LOF_CLEARING = 4;
+  localparam int LOF_RESTORE = 5;
+  localparam int LOF_RESYNC = 6;
+  localparam int LOF_CLEARED = 7;
+  localparam int LOF_DONE = 8;
+  int lof_stage = LOF_WAIT_OOF;
+  longint lof_restore_frame = -1;
+  longint rx_frame_cycles[$];
+  bit lof_seen_sync = 1'b0;
+  bit lof_oof_q = 1'b1;
+  bit lof_lof_q = 1'b0;
+  longint lof_oof_rise = -1;
+  longint lof_rise = -1;
+  longint lof_irq_rise = -1;
+  longint lof_oof_fall = -1;
+  longint lof_fall = -1;
+  longint lof_quiet_from = -1;
+  int lof_frames_set = -1;
+  int lof_frames_clear = -1;
+  int lof_tag_enable = -1;
+  int lof_tag_status = -1;
+  int lof_tag_before = -1;
+  int lof_tag_write = -1;
+  int lof_tag_after = -1;
+  int lof_tag_status_end = -1;
+  int lof_tag_int_end = -1;
+
+  // Frame word 0 line words from the one behind the first status edge to the one behind the second.
+  // The window opens half a frame early, so a status registered once more on its way to the top still
+  // finds its own line word.
+  function automatic int frames_between(input longint from_cycle, input longint to_cycle);
+    int count = 0;
+    foreach (rx_frame_cycles[i])
+      if (rx_frame_cycles[i] + CGF_RXA_LAT >= from_cycle - CGF_GB_PERIOD / 2 &&
+          rx_frame_cycles[i] + CGF_RXA_LAT <= to_cycle)
+        count++;
+    return count;
+  endfunction
+
+  task automatic lof_step();
+    if (!lof_test || !rst_n) return;
+    if (lof_stage >= LOF_QUIET && lof_stage != LOF_DECLARED && lof_quiet_from >= 0 && cycle >= lof_quiet_from &&
+        lof_stage != LOF_DONE && irq)
+      fail($sformatf("irq high in LOF stage %0d with only LOF enabled and its bit clear", lof_stage));
+
+    case (lof_stage)
+      LOF_WAIT_OOF: begin
+        if (!sts_oof) lof_seen_sync = 1'b1;
+        if (lof_seen_sync && sts_oof && !lof_oof_q) begin
+          lof_oof_rise = cycle;
+          void'(apb_push(1'b1, REG_INT_STATUS, 32'h1FFF));
+          lof_tag_enable = apb_push(1'b1, REG_INT_ENABLE, 32'h0002);
+          lof_stage = LOF_ENABLE;
+        end
+      end
+      LOF_ENABLE: begin
+        if (apb_data.exists(lof_tag_enable)) begin
+          lof_quiet_from = cycle + 3;
+          lof_stage = LOF_QUIET;
+        end
+        if (sts_lof) fail("LOF declared before the interrupt bits were cleared", 1'b1);
+      end
+      LOF_QUIET: begin
+        if (!sts_oof) fail("aligner back in frame while the FAS is still errored", 1'b1);
+        if (sts_lof && !lof_lof_q) begin
+          lof_rise = cycle;
+          lof_frames_set = frames_between(lof_oof_rise, lof_rise);
+          lof_stage = LOF_DECLARED;
+        end
+      end
+      LOF_DECLARED: begin
+        if (irq && lof_irq_rise < 0) lof_irq_rise = cycle;
+        if (lof_irq_rise >= 0 && !irq) fail("irq dropped with LOF set and enabled", 1'b1);
+        if (cycle == lof_rise + LOF_IRQ_CYCLES) begin
+          if (lof_irq_rise < 0)
+            fail($sformatf("irq not raised within %0d cycles of LOF", LOF_IRQ_CYCLES), 1'b1);
+          lof_tag_status = apb_push(1'b0, REG_STATUS, '0);
+          lof_tag_before = apb_push(1'b0, REG_INT_STATUS, '0);
+          lof_tag_write  = apb_push(1'b1, REG_INT_STATUS, 32'h0002);
+          lof_tag_after  = apb_push(1'b0, REG_INT_STATUS, '0);
+          lof_quiet_from = -1;
+          lof_stage = LOF_CLEARING;
+        end
+      end
+      LOF_CLEARING: begin
+        // The write's access cycle comes two cycles after apb_start, and irq follows the bit a cycle later
+        if (apb_data.exists(lof_tag_write) && lof_quiet_from < 0) lof_quiet_from = apb_start[lof_tag_write] + 4;
+        if (apb_data.exists(lof_tag_after)) begin
+          logic [31:0] status = apb_data[lof_tag_status];
+          logic [31:0] raised = apb_data[lof_tag_before];
+          logic [31:0] cleared = apb_data[lof_tag_after];
+          if (status[1:0] != 2'b11) fail($sformatf("STATUS 0x%08x during LOF, expected OOF and LOF", status), 1'b1);
+          if (!raised[1]) fail($sformatf("INT_STATUS 0x%08x after LOF, LOF bit clear", raised), 1'b1);
+          if (cleared[1]) fail($sformatf("INT_STATUS 0x%08x after writing 1 to LOF", cleared), 1'b1);
+          lof_stage = LOF_RESTORE;
+        end
+      end
+      LOF_RESTORE: begin
+        if (!sts_oof) begin
+          lof_oof_fall = cycle;
+          lof_stage = LOF_RESYNC;
+        end
+      end
+      LOF_RESYNC: begin
+        if (sts_oof) fail("aligner out of frame again after the FAS was restored", 1'b1);
+        if (!sts_lof) begin
+          lof_fall = cycle;
+          lof_frames_clear = frames_between(lof_oof_fall, lof_fall);
+          lof_stage = LOF_CLEARED;
+        end
+      end
+      LOF_CLEARED: begin
+        if (cycle == lof_fall + LOF_IRQ_CYCLES) begin
+          lof_tag_status_end = apb_push(1'b0, REG_STATUS, '0);
+          lof_tag_int_end = apb_push(1'b0, REG_INT_STATUS, '0);
+        end
+        if (apb_data.exists(lof_tag_int_end)) begin
+          logic [31:0] status = apb_data[lof_tag_status_end];
+          logic [31:0] pending = apb_data[lof_tag_int_end];
+          if (status[1:0] != 2'b00) fail($sformatf("STATUS 0x%08x after LOF cleared", status), 1'b1);
+          if (pending[1]) fail($sformatf("INT_STATUS 0x%08x, LOF set again by its clearing", pending), 1'b1);
+          void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
+          lof_stage = LOF_DONE;
+        end
+      end
+      default: ;
+    endcase
+    lof_oof_q = sts_oof;
+    lof_lof_q = sts_lof;
+  endtask
+
+  task automatic lof_report();
+    if (!lof_test) return;
+    if (lof_stage != LOF_DONE) begin
+      fail($sformatf("LOF test stopped in stage %0d", lof_stage), 1'b1);
+      return;
+    end
+    if (lof_frames_set != LOF_FRAMES || lof_frames_clear != LOF_FRAMES)
+      fail($sformatf("LOF declared after %0d frames out of frame and cleared after %0d in frame, expected %0d",
+                     lof_frames_set, lof_frames_clear, LOF_FRAMES), 1'b1);
+    $display(
+        "%s loss of frame: declared after %0d frames out of frame, cleared after %0d in frame (CGF_LOF_FRAMES %0d), irq %0d cycles after LOF, FAS restored at frame %0d",
+        test_name, lof_frames_set, lof_frames_clear, LOF_FRAMES, lof_irq_rise - lof_rise, lof_restore_frame);
+  endtask
 
   longint preset_cycle = -1;
   int mode_stage = 0;
@@ -1763,6 +2218,7 @@ module tb_cgf_term;
         test_name, dut_flips, model_flips, residual, flagged_blocks, injected);
     fec_report();
     pm_report();
+    lof_report();
     check_read(after_reset_tag, both_resets ? 32'h0 : SCRATCH_VALUE, "SCRATCH in the first cycle after rst_n");
     check_read(after_preset_tag, 32'h0, "SCRATCH in the first cycle after presetn");
     check_read(id_tag, ID_VALUE, "ID after presetn");
@@ -1818,6 +2274,9 @@ module tb_cgf_term;
         sample_tx();
         sample_rx();
         sample_pm();
+        sample_pm_rs();
+        sample_pm_interval();
+        lof_step();
         if (sts_flip_oob) flip_oob_cycles++;
       end
       // The run ends once INT_STATUS has been read, and irq is taken in the cycle after the answer

@@ -92,6 +92,23 @@ TOP_ARGS_pm-mask := +seed=42 +placement=spread +ber=$(TOP_BER_THRESHOLD) +ber_se
 	+blocks=3 +expect_clean +pm_check +inj_mask_bits=16 +inj_mask_mfas=17 +inj_mask_word=59 \
 	+pm_tick_period=7000
 
+# The same in RS mode, switched at block 33, at the RS test BER on blocks 33 to 36. Every RS frame row
+# event of the monitor is compared with the model's decode of its frame row and with the errors injected
+# on its codewords. The random test lowers SF to 1.5e-3 so that both SD and SF are declared in the
+# errored blocks and cleared in the clean ones after them.
+TOP_TESTS += pm-rs-random pm-rs-mask
+TOP_ARGS_pm-rs-random := +seed=45 +placement=random +place_seed=45 +commit_a=0,1,32 +ber=$(TOP_RS_BER) \
+	+ber_seed=45 +ber_first=33 +ber_last=36 +blocks=39 +expect_switches=1 +pm_check +pm_rs_check \
+	+inj_rand_thr=0400 +pm_tick_period=1500 +sf_thr=00624DD3 +expect_sd_sf
+TOP_ARGS_pm-rs-mask := +seed=44 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=44 \
+	+ber_first=33 +ber_last=36 +blocks=38 +expect_switches=1 +pm_check +pm_rs_check +inj_mask_bits=32 \
+	+inj_mask_mfas=17 +inj_mask_word=59 +pm_tick_period=2000
+
+# Power-up from random flop state. The datapath reset is asserted three edges after rst_n falls, so the
+# checkers see random state until then. Seed 43 once made the encoder checker fire at the first edge.
+TOP_TESTS += power-up-43
+TOP_ARGS_power-up-43 := +seed=43 +placement=random +place_seed=43 +blocks=2 +expect_clean
+
 # Register file at the top. presetn alone at line word 5,580 (traffic must go on untouched), both
 # resets there, the two loopbacks from the start at the full gearbox rate, and the active mode kept
 # by rst_n alone in RS mode with a change announced, then cleared by both resets. mode-preset is
@@ -107,14 +124,20 @@ TOP_ARGS_mode-reset := +seed=55 +placement=spread +commit_a=0,1,32 +commit_b=34,
 TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,32 +commit_b=34,0,32 \
 	+preset_word=81600 +blocks=70 +expect_switches=2
 
-.PHONY: test-top top-2000 top-cases
+.PHONY: test-top top-2000 top-cases test-top-lof top-lof-full
 
-$(TOP_BIN): $(TOP_TB) $(TOP_C) $(TOP_DIR)/cgf_top_case.h $(filter-out -f,$(TOP_DUT)) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS)
+# The testbench build shortens loss of frame to TOP_LOF_FRAMES frames (see test-top-lof). Only the hot
+# code is compiled at -O2, because raising the start-up code too costs build time and saves nothing.
+TOP_LOF_FRAMES := 24
+TOP_SRCS := $(TOP_TB) $(TOP_C) $(TOP_DIR)/cgf_top_case.h $(filter-out -f,$(TOP_DUT)) \
+	$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS)
+TOP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model --top-module tb_cgf_term \
+	-o Vtb_cgf_term -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/$(TOP_DIR)"
+
+$(TOP_BIN): $(TOP_SRCS)
 	@mkdir -p $(TOP_OUT)/obj
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model \
-	  --top-module tb_cgf_term -Mdir $(TOP_OUT)/obj -o Vtb_cgf_term \
-	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/$(TOP_DIR)" \
-	  $(TOP_DUT) $(TOP_CHECKERS) $(TOP_TB) $(TOP_C) \
+	$(VERILATOR) $(TOP_VFLAGS) -MAKEFLAGS OPT_FAST=-O2 +define+CGF_TB_LOF_FRAMES=$(TOP_LOF_FRAMES) \
+	  -Mdir $(TOP_OUT)/obj $(TOP_DUT) $(TOP_CHECKERS) $(TOP_TB) $(TOP_C) \
 	  > $(TOP_OUT)/build.log 2>&1 || (tail -40 $(TOP_OUT)/build.log; exit 1)
 
 # Every test runs from random initial state, each as its own target so that make -j runs them side by
@@ -141,6 +164,32 @@ top-2000: $(TOP_BIN)
 	  +ber_seed=$(TOP_BER_SEED) +ber_first=1 +pattern_base=0 +blocks=2000 +expect_clean \
 	  +verilator+rand+reset+2 +verilator+seed+2000 | tee $(TOP_OUT)/top-2000.log
 	@grep -q '^PASS' $(TOP_OUT)/top-2000.log
+
+# Loss of frame from frame 1 of block 2 until LOF is declared and its interrupt checked. The default
+# count of 2568 frames takes about two million cycles, so CI runs the test on the testbench build with
+# its count of TOP_LOF_FRAMES, and top-lof-full runs it outside CI on a build that keeps the top's own
+# default, compiled at -O1 because its run is short next to its compile.
+TEST_TARGETS += test-top-lof
+TOP_FULL_OUT := $(BUILD)/top-full
+TOP_FULL_BIN := $(TOP_FULL_OUT)/obj/Vtb_cgf_term
+TOP_ARGS_lof := +seed=36 +placement=short +lof_block=2 +lof_test +blocks=10
+TOP_ARGS_lof-full := +seed=37 +placement=random +place_seed=37 +lof_block=2 +lof_test +blocks=648
+
+$(TOP_FULL_BIN): $(TOP_SRCS)
+	@mkdir -p $(TOP_FULL_OUT)/obj
+	$(VERILATOR) $(TOP_VFLAGS) -MAKEFLAGS OPT_FAST=-O1 -Mdir $(TOP_FULL_OUT)/obj \
+	  $(TOP_DUT) $(TOP_CHECKERS) $(TOP_TB) $(TOP_C) \
+	  > $(TOP_FULL_OUT)/build.log 2>&1 || (tail -40 $(TOP_FULL_OUT)/build.log; exit 1)
+
+test-top-lof: $(TOP_BIN)
+	@$(TOP_BIN) +test=lof $(TOP_ARGS_lof) +verilator+rand+reset+2 +verilator+seed+36 \
+	  > $(TOP_OUT)/lof.log 2>&1; rc=$$?; grep -E '^(PASS|FAIL)|^lof ' $(TOP_OUT)/lof.log | head -40; \
+	  grep -q '^PASS' $(TOP_OUT)/lof.log && [ $$rc -eq 0 ]
+
+top-lof-full: $(TOP_FULL_BIN)
+	$(TOP_FULL_BIN) +test=lof-full $(TOP_ARGS_lof-full) +verilator+rand+reset+2 +verilator+seed+37 \
+	  | tee $(TOP_FULL_OUT)/lof-full.log
+	@grep -q '^PASS' $(TOP_FULL_OUT)/lof-full.log
 
 # Rebuilds the reverting case files in dv/tests/cases and prints their events in the model
 TOP_CASE_SRCS := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c) \

@@ -24,8 +24,11 @@ module cgf_buf (
     rs_rec_ent_valid,
     rs_rec_ent_lane,
     rs_rec_ent_value,
+    rs_rec_symbols,
     rs_rec_corr_cws,
     rs_rec_uncorr_cws,
+    rs_rec_fec_ones,
+    rs_rec_fec_zeros,
     sts_rs_corrected,
     sts_rs_uncorrectable,
     rxa_par_valid,
@@ -56,6 +59,17 @@ module cgf_buf (
     buf_pm_info_slot,
     buf_pm_info_data,
     buf_pm_info_mask,
+    buf_pm_rs_mask,
+    buf_pm_rs_split,
+    buf_pm_rs_start,
+    buf_pm_rs_end,
+    buf_pm_rs_row,
+    buf_pm_rs_row_dec,
+    buf_pm_rs_symbols,
+    buf_pm_rs_corr,
+    buf_pm_rs_uncorr,
+    buf_pm_rs_fec_ones,
+    buf_pm_rs_fec_zeros,
     buf_pm_rpar_valid,
     buf_pm_rpar_slot,
     buf_pm_rpar_data,
@@ -87,6 +101,7 @@ module cgf_buf (
   localparam integer RS_ENT = 128;
   localparam integer RS_SYM_W = 8;
   localparam integer RS_CW_W = 5;
+  localparam integer RS_FEC_W = 11;
   localparam integer ROW_W = CGF_RW + 1;
   localparam integer PAR_W = 32;
 
@@ -115,8 +130,11 @@ module cgf_buf (
   input wire [RS_ENT-1:0] rs_rec_ent_valid;
   input wire [RS_ENT*RS_SYM_W-1:0] rs_rec_ent_lane;
   input wire [RS_ENT*RS_SYM_W-1:0] rs_rec_ent_value;
+  input wire [RS_SYM_W-1:0] rs_rec_symbols;
   input wire [RS_CW_W-1:0] rs_rec_corr_cws;
   input wire [RS_CW_W-1:0] rs_rec_uncorr_cws;
+  input wire [RS_FEC_W-1:0] rs_rec_fec_ones;
+  input wire [RS_FEC_W-1:0] rs_rec_fec_zeros;
   output wire [31:0] sts_rs_corrected;
   output wire [31:0] sts_rs_uncorrectable;
   input wire rxa_par_valid;
@@ -147,6 +165,17 @@ module cgf_buf (
   output wire [SLOT_W-1:0] buf_pm_info_slot;
   output wire [CGF_WORD-1:0] buf_pm_info_data;
   output wire [CGF_WORD-1:0] buf_pm_info_mask;
+  output wire [CGF_WORD-1:0] buf_pm_rs_mask;
+  output wire [2:0] buf_pm_rs_split;
+  output wire buf_pm_rs_start;
+  output wire buf_pm_rs_end;
+  output wire buf_pm_rs_row;
+  output wire buf_pm_rs_row_dec;
+  output wire [RS_SYM_W-1:0] buf_pm_rs_symbols;
+  output wire [RS_CW_W-1:0] buf_pm_rs_corr;
+  output wire [RS_CW_W-1:0] buf_pm_rs_uncorr;
+  output wire [RS_FEC_W-1:0] buf_pm_rs_fec_ones;
+  output wire [RS_FEC_W-1:0] buf_pm_rs_fec_zeros;
   output wire buf_pm_rpar_valid;
   output wire [SLOT_W-1:0] buf_pm_rpar_slot;
   output wire [PAR_W-1:0] buf_pm_rpar_data;
@@ -329,8 +358,11 @@ module cgf_buf (
       .rs_rec_ent_valid    (rs_rec_ent_valid),
       .rs_rec_ent_lane     (rs_rec_ent_lane),
       .rs_rec_ent_value    (rs_rec_ent_value),
+      .rs_rec_symbols      (rs_rec_symbols),
       .rs_rec_corr_cws     (rs_rec_corr_cws),
       .rs_rec_uncorr_cws   (rs_rec_uncorr_cws),
+      .rs_rec_fec_ones     (rs_rec_fec_ones),
+      .rs_rec_fec_zeros    (rs_rec_fec_zeros),
       .buf_rs_in_valid     (buf_rd_valid),
       .buf_rs_in_index     (buf_rd_index),
       .buf_rs_in_slot      (buf_rd_tag_slot),
@@ -338,6 +370,16 @@ module cgf_buf (
       .buf_rs_bypass_s10   (buf_rs_bypass),
       .buf_rs_err_s10      (buf_rs_err),
       .buf_rs_mask_s10     (buf_rs_mask),
+      .buf_rs_split_s10    (buf_pm_rs_split),
+      .buf_rs_start_s10    (buf_pm_rs_start),
+      .buf_rs_end_s10      (buf_pm_rs_end),
+      .buf_rs_row_s10      (buf_pm_rs_row),
+      .buf_rs_row_dec_s10  (buf_pm_rs_row_dec),
+      .buf_rs_symbols_s10  (buf_pm_rs_symbols),
+      .buf_rs_corr_s10     (buf_pm_rs_corr),
+      .buf_rs_uncorr_s10   (buf_pm_rs_uncorr),
+      .buf_rs_fec_ones_s10 (buf_pm_rs_fec_ones),
+      .buf_rs_fec_zeros_s10(buf_pm_rs_fec_zeros),
       .sts_rs_corrected    (sts_rs_corrected),
       .sts_rs_uncorrectable(sts_rs_uncorrectable)
   );
@@ -354,36 +396,36 @@ module cgf_buf (
   wire               buf_ro_end_uncorr;
 
   cgf_buf_readout u_readout (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .buf_ro_in_valid  (buf_rd_valid),
-      .buf_ro_in_data   (buf_rd_data),
-      .buf_ro_in_index  (buf_rd_index),
-      .buf_ro_in_slot   (buf_rd_tag_slot),
-      .buf_ro_in_base   (buf_rd_base),
-      .buf_ro_in_sof    (buf_rd_sof),
-      .buf_ro_in_sync   (buf_rd_sync),
-      .buf_ro_last_base (buf_last_base),
-      .itr_blk_start    (itr_blk_start),
-      .itr_blk_done     (itr_blk_done),
-      .itr_blk_slot     (itr_blk_slot),
-      .itr_blk_decoded  (itr_blk_decoded),
-      .itr_blk_uncorr   (itr_blk_uncorr),
-      .buf_rs_word_s10  (buf_rs_word),
-      .buf_rs_bypass_s10(buf_rs_bypass),
-      .buf_rs_err_s10   (buf_rs_err),
-      .buf_rs_mask_s10  (buf_rs_mask),
-      .buf_ro_fetch     (buf_fetch),
-      .buf_ro_fetch_tile(buf_fetch_tile),
-      .buf_ro_fetch_line(buf_fetch_line),
-      .buf_ro_rows      (buf_rows),
-      .buf_rd_start     (buf_rd_start),
-      .buf_rd_slot      (buf_rd_slot),
-      .buf_out_valid    (buf_out_valid),
-      .buf_out_data     (buf_out_data),
-      .buf_out_sof      (buf_out_sof),
-      .buf_out_err      (buf_out_err),
-      .buf_out_oof      (buf_out_oof),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .buf_ro_in_valid     (buf_rd_valid),
+      .buf_ro_in_data      (buf_rd_data),
+      .buf_ro_in_index     (buf_rd_index),
+      .buf_ro_in_slot      (buf_rd_tag_slot),
+      .buf_ro_in_base      (buf_rd_base),
+      .buf_ro_in_sof       (buf_rd_sof),
+      .buf_ro_in_sync      (buf_rd_sync),
+      .buf_ro_last_base    (buf_last_base),
+      .itr_blk_start       (itr_blk_start),
+      .itr_blk_done        (itr_blk_done),
+      .itr_blk_slot        (itr_blk_slot),
+      .itr_blk_decoded     (itr_blk_decoded),
+      .itr_blk_uncorr      (itr_blk_uncorr),
+      .buf_rs_word_s10     (buf_rs_word),
+      .buf_rs_bypass_s10   (buf_rs_bypass),
+      .buf_rs_err_s10      (buf_rs_err),
+      .buf_rs_mask_s10     (buf_rs_mask),
+      .buf_ro_fetch        (buf_fetch),
+      .buf_ro_fetch_tile   (buf_fetch_tile),
+      .buf_ro_fetch_line   (buf_fetch_line),
+      .buf_ro_rows         (buf_rows),
+      .buf_rd_start        (buf_rd_start),
+      .buf_rd_slot         (buf_rd_slot),
+      .buf_out_valid       (buf_out_valid),
+      .buf_out_data        (buf_out_data),
+      .buf_out_sof         (buf_out_sof),
+      .buf_out_err         (buf_out_err),
+      .buf_out_oof         (buf_out_oof),
       .buf_ro_pm_start     (buf_pm_start),
       .buf_ro_pm_start_slot(buf_pm_start_slot),
       .buf_ro_row_req      (buf_ro_row_req),
@@ -401,6 +443,7 @@ module cgf_buf (
   );
 
   assign buf_pm_info_valid = buf_ro_cnt_valid && (buf_pm_info_slot != NO_SLOT);
+  assign buf_pm_rs_mask = buf_rs_mask;
 
   // Received parity and the parity compares
   /* verilator lint_off UNUSEDSIGNAL */

@@ -279,7 +279,8 @@ module cgf_buf_par (
   // Parity row of this fetch
   wire [PHASE_W-1:0] buf_par_prow = buf_par_phase_q - PH_FETCH;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  ROW_W-1:0] buf_par_row = FIRST_PAR_ROW + {{(ROW_W - PHASE_W) {1'b0}}, buf_par_prow};
+  wire [31:0] buf_par_prow_wide = {{(32 - PHASE_W) {1'b0}}, buf_par_prow};
+  wire [ROW_W-1:0] buf_par_row = FIRST_PAR_ROW + buf_par_prow_wide[ROW_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign buf_par_fetch_tile = buf_par_row[LINE_W+:TILE_W];
@@ -365,7 +366,12 @@ module cgf_buf_par (
   end
 
   wire [CGF_GRID-1:0] buf_par_slot_row = buf_par_rows[buf_par_slot_s2*CGF_GRID+:CGF_GRID];
-  wire [PAR_W-1:0] buf_par_flips = buf_par_slot_row[buf_par_bank_s2*CGF_TILE+:CGF_TILE];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAR_W+CGF_TILE-1:0] buf_par_flips_wide = {
+    {PAR_W{1'b0}}, buf_par_slot_row[buf_par_bank_s2*CGF_TILE+:CGF_TILE]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PAR_W-1:0] buf_par_flips = buf_par_flips_wide[PAR_W-1:0];
   reg [PAR_W-1:0] buf_par_rx;
   integer x;
 

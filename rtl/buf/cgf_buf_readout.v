@@ -73,15 +73,25 @@ module cgf_buf_readout (
   localparam [PROD_W-1:0] RECIP_MUL = RECIP[PROD_W-1:0];
   localparam [PROD_W-1:0] RECIP_ADD = RECIP_BIAS[PROD_W-1:0];
 
-  localparam integer LAST_SINGLE = CGF_INFO_COLS - CGF_WORD;
+  localparam integer LAST_SINGLE = (CGF_INFO_COLS >= CGF_WORD) ? CGF_INFO_COLS - CGF_WORD :
+      CGF_GRID - 1;
   localparam integer LAST_WORD = CGF_BLK_INFO_WORDS - 1;
   localparam [COL_W-1:0] LAST_SINGLE_COL = LAST_SINGLE[COL_W-1:0];
   localparam [CGF_IWW-1:0] LAST_INDEX = LAST_WORD[CGF_IWW-1:0];
   localparam [COL_W-1:0] INFO_COLS = CGF_INFO_COLS[COL_W-1:0];
   localparam [COL_W-1:0] COL_VZ = CGF_VZ[COL_W-1:0];
   localparam integer WORD_SHIFT = $clog2(CGF_WORD);
-  localparam integer FUNNEL_W = 2 * CGF_GRID;
   localparam integer COARSE_W = CGF_WORD + CGF_TILE - 1;
+  localparam integer FUNNEL_W = (COARSE_W - CGF_TILE > CGF_GRID) ? CGF_GRID - CGF_TILE + COARSE_W :
+      2 * CGF_GRID;
+  localparam integer SECOND_W = (CGF_WORD - 1 < CGF_INFO_COLS) ? CGF_WORD - 1 : CGF_INFO_COLS;
+
+  // Info bits past CGF_INFO_BITS have no array position. Only the reduced build has them.
+  localparam integer FULL_WORDS = CGF_INFO_BITS / CGF_WORD;
+  localparam integer PART_BITS = CGF_INFO_BITS % CGF_WORD;
+  localparam SPARE = (CGF_BLK_INFO_WORDS * CGF_WORD > CGF_INFO_BITS);
+  localparam [CGF_IWW-1:0] PART_INDEX = FULL_WORDS[CGF_IWW-1:0];
+  localparam [CGF_WORD-1:0] PART_KEEP = ~({CGF_WORD{1'b1}} << PART_BITS);
 
   input wire clk;
   input wire rst_n;
@@ -238,8 +248,10 @@ module cgf_buf_readout (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The column is below 993, so 512i + 154 - 993 * row can be taken modulo 1024
-  wire [COL_W-1:0] buf_ro_pos =
-      {buf_ro_in_index[COL_W-WORD_SHIFT-1:0], {WORD_SHIFT{1'b0}}} + COL_VZ;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CGF_IWW+WORD_SHIFT-1:0] buf_ro_first_bit = {buf_ro_in_index, {WORD_SHIFT{1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [COL_W-1:0] buf_ro_pos = buf_ro_first_bit[COL_W-1:0] + COL_VZ;
   wire [COL_W-1:0] buf_ro_col0 = buf_ro_pos_s3 - buf_ro_row0_s3[COL_W-1:0] * INFO_COLS;
 
   always @(posedge clk) begin
@@ -371,8 +383,8 @@ module cgf_buf_readout (
   wire [CGF_INFO_COLS-1:0] buf_ro_first_row = buf_ro_two_rows_s8 ?
       buf_ro_prev_row_q : buf_ro_last_row_q;
   wire [FUNNEL_W-1:0] buf_ro_funnel = {
-    {(FUNNEL_W - CGF_INFO_COLS - CGF_WORD + 1) {1'b0}},
-    buf_ro_last_row_q[CGF_WORD-2:0],
+    {(FUNNEL_W - CGF_INFO_COLS - SECOND_W) {1'b0}},
+    buf_ro_last_row_q[SECOND_W-1:0],
     buf_ro_first_row
   };
   wire [COL_W-LINE_W-1:0] buf_ro_col0_tile = buf_ro_col0_s8[COL_W-1:LINE_W];
@@ -380,12 +392,23 @@ module cgf_buf_readout (
   reg [COARSE_W-1:0] buf_ro_coarse_s9;
   wire [COARSE_W-1:0] buf_ro_fine = buf_ro_coarse_s9 >> buf_ro_col0_s9;
   reg [CGF_WORD-1:0] buf_ro_mask_s10;
+  wire [CGF_WORD-1:0] buf_ro_keep;
   integer q;
+
+  generate
+    if (SPARE) begin : g_spare
+      assign buf_ro_keep = (buf_ro_index_s9 < PART_INDEX) ? {CGF_WORD{1'b1}} :
+          (buf_ro_index_s9 == PART_INDEX) ? PART_KEEP : {CGF_WORD{1'b0}};
+    end else begin : g_no_spare
+      assign buf_ro_keep = {CGF_WORD{1'b1}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     buf_ro_coarse_s9 <= buf_ro_coarse;
     // Bit 0 of the funnel is the word's first bit, which is data bit 511
-    for (q = 0; q < CGF_WORD; q = q + 1) buf_ro_mask_s10[CGF_WORD-1-q] <= buf_ro_fine[q];
+    for (q = 0; q < CGF_WORD; q = q + 1)
+    buf_ro_mask_s10[CGF_WORD-1-q] <= buf_ro_fine[q] && buf_ro_keep[q];
   end
 
   // Block status per slot

@@ -1,7 +1,8 @@
 // RS corrections at readout. Each frame row's record (up to eight lane and value pairs per
 // codeword) is stored by slot and frame row, and the readout fetches the record of every new
 // frame row it reaches, keeping the last two because an info word can straddle two rows. Each
-// lane of a word then takes the values whose lane matches its position in its row.
+// lane of a word then takes the values whose lane matches its position in its row. The row's
+// counts travel with its record and go to the monitor with the word that holds its lane 238.
 module cgf_buf_rs (
     clk,
     rst_n,
@@ -18,8 +19,11 @@ module cgf_buf_rs (
     rs_rec_ent_valid,
     rs_rec_ent_lane,
     rs_rec_ent_value,
+    rs_rec_symbols,
     rs_rec_corr_cws,
     rs_rec_uncorr_cws,
+    rs_rec_fec_ones,
+    rs_rec_fec_zeros,
     buf_rs_in_valid,
     buf_rs_in_index,
     buf_rs_in_slot,
@@ -27,6 +31,16 @@ module cgf_buf_rs (
     buf_rs_bypass_s10,
     buf_rs_err_s10,
     buf_rs_mask_s10,
+    buf_rs_split_s10,
+    buf_rs_start_s10,
+    buf_rs_end_s10,
+    buf_rs_row_s10,
+    buf_rs_row_dec_s10,
+    buf_rs_symbols_s10,
+    buf_rs_corr_s10,
+    buf_rs_uncorr_s10,
+    buf_rs_fec_ones_s10,
+    buf_rs_fec_zeros_s10,
     sts_rs_corrected,
     sts_rs_uncorrectable
 );
@@ -48,6 +62,9 @@ module cgf_buf_rs (
   localparam integer REC_W = 1 + 2 * FIX_W;
   localparam integer COUNT_W = 32;
   localparam integer POP_W = 5;
+  localparam integer SYMS_W = 8;
+  localparam integer FEC_W = 11;
+  localparam integer CNT_REC_W = 2 + SYMS_W + 2 * POP_W + 2 * FEC_W;
   localparam integer LANE_W = 8;
   localparam [FROW_W-1:0] R5_ROWS = CGF_PAR_LAG[FROW_W-1:0];
   localparam [POP_W-1:0] R5_CODEWORDS = 5'd16;
@@ -78,8 +95,11 @@ module cgf_buf_rs (
   input wire [FIX_N-1:0] rs_rec_ent_valid;
   input wire [FIX_W-1:0] rs_rec_ent_lane;
   input wire [FIX_W-1:0] rs_rec_ent_value;
+  input wire [SYMS_W-1:0] rs_rec_symbols;
   input wire [POP_W-1:0] rs_rec_corr_cws;
   input wire [POP_W-1:0] rs_rec_uncorr_cws;
+  input wire [FEC_W-1:0] rs_rec_fec_ones;
+  input wire [FEC_W-1:0] rs_rec_fec_zeros;
   input wire buf_rs_in_valid;
   input wire [CGF_IWW-1:0] buf_rs_in_index;
   input wire [SLOT_W-1:0] buf_rs_in_slot;
@@ -87,6 +107,16 @@ module cgf_buf_rs (
   output reg buf_rs_bypass_s10;
   output reg buf_rs_err_s10;
   output reg [CGF_WORD-1:0] buf_rs_mask_s10;
+  output reg [2:0] buf_rs_split_s10;
+  output reg buf_rs_start_s10;
+  output reg buf_rs_end_s10;
+  output reg buf_rs_row_s10;
+  output reg buf_rs_row_dec_s10;
+  output reg [SYMS_W-1:0] buf_rs_symbols_s10;
+  output reg [POP_W-1:0] buf_rs_corr_s10;
+  output reg [POP_W-1:0] buf_rs_uncorr_s10;
+  output reg [FEC_W-1:0] buf_rs_fec_ones_s10;
+  output reg [FEC_W-1:0] buf_rs_fec_zeros_s10;
   output reg [COUNT_W-1:0] sts_rs_corrected;
   output reg [COUNT_W-1:0] sts_rs_uncorrectable;
 
@@ -129,9 +159,23 @@ module cgf_buf_rs (
 
   wire [REC_W-1:0] rec_data = {rec_bad, rs_rec_ent_lane, rec_value};
 
+  // Monitor counts of the row. Rows 0 to 17 of the first RS block count 16 uncorrectable
+  // codewords and nothing else, and every other RS row that arrived in frame counts as decoded.
+  wire cnt_on = rec_rs && rs_rec_dec;
+  wire [POP_W-1:0] cnt_uncorr = rec_r5 ? R5_CODEWORDS : rec_decoded ? rs_rec_uncorr_cws : {POP_W{1'b0}};
+  wire [CNT_REC_W-1:0] cnt_data = {
+    cnt_on,
+    rec_decoded,
+    rec_decoded ? rs_rec_symbols : {SYMS_W{1'b0}},
+    rec_decoded ? rs_rec_corr_cws : {POP_W{1'b0}},
+    cnt_uncorr,
+    rec_decoded ? rs_rec_fec_ones : {FEC_W{1'b0}},
+    rec_decoded ? rs_rec_fec_zeros : {FEC_W{1'b0}}
+  };
+
   // Counts of the row, added one cycle later
-  reg  [POP_W-1:0] buf_rs_add_corr_q;
-  reg  [POP_W-1:0] buf_rs_add_uncorr_q;
+  reg [POP_W-1:0] buf_rs_add_corr_q;
+  reg [POP_W-1:0] buf_rs_add_uncorr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,6 +197,7 @@ module cgf_buf_rs (
   wire rd_fetch;
   wire [ADDR_W-1:0] rd_addr;
   wire [REC_W-1:0] rd_data;
+  wire [CNT_REC_W-1:0] rd_cnt;
 
   cgf_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -165,6 +210,19 @@ module cgf_buf_rs (
       .ram_we   (rec_ok_slot),
       .ram_waddr(rec_addr),
       .ram_wdata(rec_data)
+  );
+
+  cgf_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(CNT_REC_W)
+  ) u_counts (
+      .clk      (clk),
+      .ram_re   (rd_fetch),
+      .ram_raddr(rd_addr),
+      .ram_rdata(rd_cnt),
+      .ram_we   (rec_ok_slot),
+      .ram_waddr(rec_addr),
+      .ram_wdata(cnt_data)
   );
 
   reg buf_rs_fresh_s5;
@@ -241,6 +299,7 @@ module cgf_buf_rs (
   wire straddle_s4 = split_s4 != 3'd4;
   wire [FROW_W-1:0] frow_last_s4 = buf_rs_frow_s4 + {{(FROW_W - 1) {1'b0}}, straddle_s4};
   wire [LANE_W-1:0] pos0_s4 = INFO_LANES - split_wide_s4[LANE_W-1:0];
+  wire end_s4 = split_wide_s4 <= WORD_LANES;
 
   reg buf_rs_cur_q;
   reg [SLOT_W-1:0] buf_rs_cur_slot_q;
@@ -248,6 +307,8 @@ module cgf_buf_rs (
 
   wire same_row_s4 = buf_rs_cur_q && buf_rs_cur_slot_q == buf_rs_slot_s4 &&
       buf_rs_cur_frow_q == frow_last_s4;
+  wire cont_s4 = buf_rs_cur_q && buf_rs_cur_slot_q == buf_rs_slot_s4 &&
+      buf_rs_cur_frow_q == buf_rs_frow_s4;
   assign rd_fetch = buf_rs_valid_s[4] && buf_rs_slot_s4 != NO_SLOT && !same_row_s4;
   assign rd_addr  = {buf_rs_slot_s4, frow_last_s4};
 
@@ -271,10 +332,17 @@ module cgf_buf_rs (
   reg [ADDR_W-1:0] buf_rs_first_s5;
   reg [ADDR_W-1:0] buf_rs_first_s6;
   reg [ADDR_W-1:0] buf_rs_last_s5;
+  reg [9:5] buf_rs_start_s;
+  reg [9:5] buf_rs_end_s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) buf_rs_fetch_s5 <= 1'b0;
     else buf_rs_fetch_s5 <= rd_fetch;
+  end
+
+  always @(posedge clk) begin
+    buf_rs_start_s <= {buf_rs_start_s[8:5], !cont_s4};
+    buf_rs_end_s   <= {buf_rs_end_s[8:5], end_s4};
   end
 
   always @(posedge clk) begin
@@ -287,25 +355,39 @@ module cgf_buf_rs (
     buf_rs_last_s5  <= rd_addr;
   end
 
-  // Stage 5: the fetched record becomes the last row and the last row the previous one
+  // Stage 5: the fetched record becomes the last row and the last row the previous one. A
+  // row's counts stay pending until the word that ends the row takes them, so they go out once.
   reg [REC_W-1:0] buf_rs_prev_rec_q;
   reg [REC_W-1:0] buf_rs_last_rec_q;
+  reg [CNT_REC_W-1:0] buf_rs_prev_cnt_q;
+  reg [CNT_REC_W-1:0] buf_rs_last_cnt_q;
   reg buf_rs_prev_ok_q;
   reg buf_rs_last_ok_q;
+  reg buf_rs_prev_pend_q;
+  reg buf_rs_last_pend_q;
   reg [ADDR_W-1:0] buf_rs_prev_tag_q;
   reg [ADDR_W-1:0] buf_rs_last_tag_q;
+  wire take_prev_s6;
+  wire take_last_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_rs_prev_ok_q  <= 1'b0;
-      buf_rs_last_ok_q  <= 1'b0;
-      buf_rs_prev_tag_q <= {ADDR_W{1'b0}};
-      buf_rs_last_tag_q <= {ADDR_W{1'b0}};
+      buf_rs_prev_ok_q   <= 1'b0;
+      buf_rs_last_ok_q   <= 1'b0;
+      buf_rs_prev_pend_q <= 1'b0;
+      buf_rs_last_pend_q <= 1'b0;
+      buf_rs_prev_tag_q  <= {ADDR_W{1'b0}};
+      buf_rs_last_tag_q  <= {ADDR_W{1'b0}};
     end else if (buf_rs_fetch_s5) begin
-      buf_rs_prev_ok_q  <= buf_rs_last_ok_q;
-      buf_rs_last_ok_q  <= buf_rs_fresh_s5;
-      buf_rs_prev_tag_q <= buf_rs_last_tag_q;
-      buf_rs_last_tag_q <= buf_rs_last_s5;
+      buf_rs_prev_ok_q   <= buf_rs_last_ok_q;
+      buf_rs_last_ok_q   <= buf_rs_fresh_s5;
+      buf_rs_prev_pend_q <= buf_rs_last_pend_q && !take_last_s6;
+      buf_rs_last_pend_q <= buf_rs_fresh_s5 && rd_cnt[CNT_REC_W-1];
+      buf_rs_prev_tag_q  <= buf_rs_last_tag_q;
+      buf_rs_last_tag_q  <= buf_rs_last_s5;
+    end else begin
+      buf_rs_prev_pend_q <= buf_rs_prev_pend_q && !take_prev_s6;
+      buf_rs_last_pend_q <= buf_rs_last_pend_q && !take_last_s6;
     end
   end
 
@@ -313,6 +395,8 @@ module cgf_buf_rs (
     if (buf_rs_fetch_s5) begin
       buf_rs_prev_rec_q <= buf_rs_last_rec_q;
       buf_rs_last_rec_q <= rd_data;
+      buf_rs_prev_cnt_q <= buf_rs_last_cnt_q;
+      buf_rs_last_cnt_q <= rd_cnt;
     end
   end
 
@@ -323,8 +407,21 @@ module cgf_buf_rs (
   wire last_good_s6 = buf_rs_last_ok_q && !buf_rs_last_rec_q[REC_W-1];
   wire err_s6 = !last_good_s6 || (straddle_s6 && !prev_good_s6);
 
+  // A record that was not fresh, or is not the word's first row, must not correct anything
+  wire prev_use_s6 = buf_rs_prev_ok_q && buf_rs_prev_tag_q == buf_rs_first_s6;
+  wire last_use_s6 = buf_rs_last_ok_q;
+
+  // Stage 6: the word that ends its first row takes that row's counts
+  wire end_s6 = buf_rs_valid_s[6] && buf_rs_end_s[6];
+  assign take_prev_s6 = end_s6 && straddle_s6 && buf_rs_prev_pend_q &&
+      buf_rs_prev_tag_q == buf_rs_first_s6;
+  assign take_last_s6 = end_s6 && !straddle_s6 && buf_rs_last_pend_q &&
+      buf_rs_last_tag_q == buf_rs_first_s6;
+  wire [CNT_REC_W-1:0] row_cnt_s6 = straddle_s6 ? buf_rs_prev_cnt_q : buf_rs_last_cnt_q;
+
   reg [CGF_WORD-1:0] mask_s6;
   reg [REC_W-1:0] lane_rec;
+  reg lane_use;
   reg [LANE_W-1:0] lane_pos;
   reg [SYM_W-1:0] fix;
   integer j;
@@ -333,9 +430,11 @@ module cgf_buf_rs (
     for (j = 0; j < CGF_WLANES; j = j + 1) begin
       if (straddle_s6 && j < buf_rs_split_s6) begin
         lane_rec = buf_rs_prev_rec_q;
+        lane_use = prev_use_s6;
         lane_pos = buf_rs_pos0_s6 + j[LANE_W-1:0];
       end else begin
         lane_rec = buf_rs_last_rec_q;
+        lane_use = last_use_s6;
         lane_pos = straddle_s6 ? j[LANE_W-1:0] - {5'd0, buf_rs_split_s6} :
                                  buf_rs_pos0_s6 + j[LANE_W-1:0];
       end
@@ -345,7 +444,7 @@ module cgf_buf_rs (
           if (lane_rec[FIX_W+(b*ENTRIES+e)*LANE_W+:LANE_W] == lane_pos)
             fix = fix | lane_rec[(b*ENTRIES+e)*SYM_W+:SYM_W];
         end
-        mask_s6[CGF_WORD-1-CGF_LANE*j-SYM_W*b-:SYM_W] = fix;
+        mask_s6[CGF_WORD-1-CGF_LANE*j-SYM_W*b-:SYM_W] = lane_use ? fix : {SYM_W{1'b0}};
       end
     end
   end
@@ -355,15 +454,43 @@ module cgf_buf_rs (
   reg [CGF_WORD-1:0] buf_rs_mask_s8;
   reg [CGF_WORD-1:0] buf_rs_mask_s9;
   reg [9:7] buf_rs_err_s;
+  reg [9:7] buf_rs_take_s;
+  reg [2:0] buf_rs_split_s[7:9];
+  reg [CNT_REC_W-1:0] buf_rs_cnt_s[7:9];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rs_take_s  <= 3'd0;
+      buf_rs_row_s10 <= 1'b0;
+    end else begin
+      buf_rs_take_s  <= {buf_rs_take_s[8:7], take_prev_s6 || take_last_s6};
+      buf_rs_row_s10 <= buf_rs_take_s[9];
+    end
+  end
 
   always @(posedge clk) begin
-    buf_rs_mask_s7    <= mask_s6;
-    buf_rs_mask_s8    <= buf_rs_mask_s7;
-    buf_rs_mask_s9    <= buf_rs_mask_s8;
-    buf_rs_mask_s10   <= buf_rs_mask_s9;
-    buf_rs_err_s      <= {buf_rs_err_s[8:7], err_s6};
-    buf_rs_err_s10    <= buf_rs_err_s[9];
-    buf_rs_word_s10   <= buf_rs_valid_s[9] && buf_rs_mode_s[9];
+    buf_rs_split_s[7] <= buf_rs_split_s6;
+    buf_rs_split_s[8] <= buf_rs_split_s[7];
+    buf_rs_split_s[9] <= buf_rs_split_s[8];
+    buf_rs_cnt_s[7] <= row_cnt_s6;
+    buf_rs_cnt_s[8] <= buf_rs_cnt_s[7];
+    buf_rs_cnt_s[9] <= buf_rs_cnt_s[8];
+    buf_rs_split_s10 <= buf_rs_split_s[9];
+    buf_rs_start_s10 <= buf_rs_start_s[9];
+    buf_rs_end_s10 <= buf_rs_end_s[9];
+    {buf_rs_row_dec_s10, buf_rs_symbols_s10, buf_rs_corr_s10, buf_rs_uncorr_s10,
+     buf_rs_fec_ones_s10, buf_rs_fec_zeros_s10} <= buf_rs_cnt_s[9][CNT_REC_W-2:0];
+  end
+
+  // The monitor takes the mask of RS words only, so other words leave it zero
+  always @(posedge clk) begin
+    buf_rs_mask_s7 <= mask_s6;
+    buf_rs_mask_s8 <= buf_rs_mask_s7;
+    buf_rs_mask_s9 <= buf_rs_mask_s8;
+    buf_rs_mask_s10 <= (buf_rs_valid_s[9] && buf_rs_mode_s[9]) ? buf_rs_mask_s9 : {CGF_WORD{1'b0}};
+    buf_rs_err_s <= {buf_rs_err_s[8:7], err_s6};
+    buf_rs_err_s10 <= buf_rs_err_s[9];
+    buf_rs_word_s10 <= buf_rs_valid_s[9] && buf_rs_mode_s[9];
     buf_rs_bypass_s10 <= buf_rs_valid_s[9] && buf_rs_bypass_s[9];
   end
 

@@ -15,7 +15,7 @@ module cgf_csr_rst (
 );
 
   localparam integer CHAIN = 5;
-  localparam integer SYNC_STAGE = 1;
+  localparam integer SYNC_STAGES = 2;
   localparam integer RESET_STAGE = 2;
   localparam integer HOLD_STAGE = 4;
 
@@ -41,30 +41,66 @@ module cgf_csr_rst (
       .rst_out_n(rst_both_n)
   );
 
-  // Request chains. The chains are cleared without synchronization when both inputs are low.
-  // That is safe because every stage but the first has a low input then, and the first is the
-  // synchronizer stage.
-  reg [CHAIN-1:0] rst_dp_chain_q;
-  reg [CHAIN-1:0] rst_reg_chain_q;
+  // Request chains: the two synchronizer stages, then RESET_STAGE to HOLD_STAGE. Everything is
+  // cleared without synchronization when both inputs are low. That is safe because every stage
+  // but the first has a low input then, and the first is a synchronizer stage.
+  wire rst_dp_sync;
+  wire rst_reg_sync;
+  reg [CHAIN-1:SYNC_STAGES] rst_dp_chain_q;
+  reg [CHAIN-1:SYNC_STAGES] rst_reg_chain_q;
+
+  cgf_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_dp_sync (
+      .clk     (clk),
+      .rst_n   (rst_any_n),
+      .sync_in (rst_n),
+      .sync_out(rst_dp_sync)
+  );
+
+  cgf_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_reg_sync (
+      .clk     (clk),
+      .rst_n   (rst_any_n),
+      .sync_in (presetn),
+      .sync_out(rst_reg_sync)
+  );
 
   always @(posedge clk or negedge rst_any_n) begin
     if (!rst_any_n) begin
-      rst_dp_chain_q  <= {CHAIN{1'b0}};
-      rst_reg_chain_q <= {CHAIN{1'b0}};
+      rst_dp_chain_q  <= {(CHAIN - SYNC_STAGES) {1'b0}};
+      rst_reg_chain_q <= {(CHAIN - SYNC_STAGES) {1'b0}};
     end else begin
-      rst_dp_chain_q  <= {rst_dp_chain_q[CHAIN-2:0], rst_n};
-      rst_reg_chain_q <= {rst_reg_chain_q[CHAIN-2:0], presetn};
+      rst_dp_chain_q  <= {rst_dp_chain_q[CHAIN-2:SYNC_STAGES], rst_dp_sync};
+      rst_reg_chain_q <= {rst_reg_chain_q[CHAIN-2:SYNC_STAGES], rst_reg_sync};
+    end
+  end
+
+  // Reset outputs from flops of their own. Each drives a whole reset tree, and before the tree is
+  // buffered that load would slow any data path out of the same flop, so the chain never reads
+  // them. They hold the inverted level, so synthesis cannot merge them back into the chain.
+  reg rst_dp_out_q;
+  reg rst_reg_out_q;
+
+  always @(posedge clk or negedge rst_any_n) begin
+    if (!rst_any_n) begin
+      rst_dp_out_q  <= 1'b1;
+      rst_reg_out_q <= 1'b1;
+    end else begin
+      rst_dp_out_q  <= ~rst_dp_sync;
+      rst_reg_out_q <= ~rst_reg_sync;
     end
   end
 
   // Datapath side
-  assign rst_dp_n = rst_dp_chain_q[RESET_STAGE];
-  assign rst_dp_run = rst_dp_chain_q[SYNC_STAGE] & rst_dp_chain_q[RESET_STAGE];
-  assign rst_dp_hold = ~(rst_dp_chain_q[SYNC_STAGE] & rst_dp_chain_q[HOLD_STAGE]);
+  assign rst_dp_n = ~rst_dp_out_q;
+  assign rst_dp_run = rst_dp_sync & rst_dp_chain_q[RESET_STAGE];
+  assign rst_dp_hold = ~(rst_dp_sync & rst_dp_chain_q[HOLD_STAGE]);
 
   // Register side
-  assign rst_reg_n = rst_reg_chain_q[RESET_STAGE];
-  assign rst_reg_run = rst_reg_chain_q[SYNC_STAGE] & rst_reg_chain_q[RESET_STAGE];
-  assign rst_reg_hold = ~(rst_reg_chain_q[SYNC_STAGE] & rst_reg_chain_q[HOLD_STAGE]);
+  assign rst_reg_n = ~rst_reg_out_q;
+  assign rst_reg_run = rst_reg_sync & rst_reg_chain_q[RESET_STAGE];
+  assign rst_reg_hold = ~(rst_reg_sync & rst_reg_chain_q[HOLD_STAGE]);
 
 endmodule

@@ -1,8 +1,9 @@
 // Performance monitoring. Per block slot we add up the corrected ones and zeros of every code
 // bit the buffer compares (info words at readout, row parity with each row fetch, column parity
 // after the readout) and hand out one result per block. Results of decoded blocks and RS frame
-// row records go into interval counters that are latched at every PM tick, and the SD and SF
-// states are judged on the interval just closed against thresholds scaled by the code bits.
+// rows (summed by cgf_pm_rs) go into interval counters that are latched at every PM tick, and
+// the SD and SF states are judged on the interval just closed against thresholds scaled by the
+// code bits.
 module cgf_pm (
     clk,
     rst_n,
@@ -25,12 +26,17 @@ module cgf_pm (
     buf_pm_done_slot,
     buf_pm_done_decoded,
     buf_pm_done_uncorr,
-    rs_pm_valid,
-    rs_pm_ones,
-    rs_pm_zeros,
-    rs_pm_symbols,
-    rs_pm_corr,
-    rs_pm_uncorr,
+    buf_pm_rs_mask,
+    buf_pm_rs_split,
+    buf_pm_rs_start,
+    buf_pm_rs_end,
+    buf_pm_rs_row,
+    buf_pm_rs_row_dec,
+    buf_pm_rs_symbols,
+    buf_pm_rs_corr,
+    buf_pm_rs_uncorr,
+    buf_pm_rs_fec_ones,
+    buf_pm_rs_fec_zeros,
     csr_pm_sd_thr,
     csr_pm_sf_thr,
     pm_lat_valid,
@@ -60,7 +66,8 @@ module cgf_pm (
   localparam integer THR_W = 32;
   localparam integer BITS_W = 40;
   localparam integer BUDGET_W = 72;
-  localparam integer RS_BIT_W = 11;
+  localparam integer RS_BIT_W = 16;
+  localparam integer RS_FEC_W = 11;
   localparam integer RS_SYM_W = 8;
   localparam integer RS_CW_W = 5;
 
@@ -91,12 +98,17 @@ module cgf_pm (
   input wire [SLOT_W-1:0] buf_pm_done_slot;
   input wire buf_pm_done_decoded;
   input wire buf_pm_done_uncorr;
-  input wire rs_pm_valid;
-  input wire [RS_BIT_W-1:0] rs_pm_ones;
-  input wire [RS_BIT_W-1:0] rs_pm_zeros;
-  input wire [RS_SYM_W-1:0] rs_pm_symbols;
-  input wire [RS_CW_W-1:0] rs_pm_corr;
-  input wire [RS_CW_W-1:0] rs_pm_uncorr;
+  input wire [CGF_WORD-1:0] buf_pm_rs_mask;
+  input wire [2:0] buf_pm_rs_split;
+  input wire buf_pm_rs_start;
+  input wire buf_pm_rs_end;
+  input wire buf_pm_rs_row;
+  input wire buf_pm_rs_row_dec;
+  input wire [RS_SYM_W-1:0] buf_pm_rs_symbols;
+  input wire [RS_CW_W-1:0] buf_pm_rs_corr;
+  input wire [RS_CW_W-1:0] buf_pm_rs_uncorr;
+  input wire [RS_FEC_W-1:0] buf_pm_rs_fec_ones;
+  input wire [RS_FEC_W-1:0] buf_pm_rs_fec_zeros;
   input wire [THR_W-1:0] csr_pm_sd_thr;
   input wire [THR_W-1:0] csr_pm_sf_thr;
   output reg pm_lat_valid;
@@ -288,9 +300,45 @@ module cgf_pm (
     pm_blk_uncorr_q <= pm_done_uncorr_s[DONE_DELAY-1];
   end
 
-  // Events of this cycle
+  // RS frame rows
+  wire rs_pm_valid;
+  wire rs_pm_dec;
+  wire [RS_BIT_W-1:0] rs_pm_ones;
+  wire [RS_BIT_W-1:0] rs_pm_zeros;
+  wire [RS_SYM_W-1:0] rs_pm_symbols;
+  wire [RS_CW_W-1:0] rs_pm_corr;
+  wire [RS_CW_W-1:0] rs_pm_uncorr;
+
+  cgf_pm_rs u_rs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .buf_pm_info_valid  (buf_pm_info_valid),
+      .buf_pm_info_data   (buf_pm_info_data),
+      .buf_pm_rs_mask     (buf_pm_rs_mask),
+      .buf_pm_rs_split    (buf_pm_rs_split),
+      .buf_pm_rs_start    (buf_pm_rs_start),
+      .buf_pm_rs_end      (buf_pm_rs_end),
+      .buf_pm_rs_row      (buf_pm_rs_row),
+      .buf_pm_rs_row_dec  (buf_pm_rs_row_dec),
+      .buf_pm_rs_symbols  (buf_pm_rs_symbols),
+      .buf_pm_rs_corr     (buf_pm_rs_corr),
+      .buf_pm_rs_uncorr   (buf_pm_rs_uncorr),
+      .buf_pm_rs_fec_ones (buf_pm_rs_fec_ones),
+      .buf_pm_rs_fec_zeros(buf_pm_rs_fec_zeros),
+      .pm_row_valid_q     (rs_pm_valid),
+      .pm_row_dec_q       (rs_pm_dec),
+      .pm_row_ones_q      (rs_pm_ones),
+      .pm_row_zeros_q     (rs_pm_zeros),
+      .pm_row_symbols_q   (rs_pm_symbols),
+      .pm_row_corr_q      (rs_pm_corr),
+      .pm_row_uncorr_q    (rs_pm_uncorr)
+  );
+
+  // Events of this cycle. A row that was not RS decoded (rows 0 to 17 of the first RS block)
+  // adds only its uncorrectable codewords.
   wire pm_ev_blk = pm_blk_valid_q && pm_blk_decoded_q;
   wire pm_ev_rs = rs_pm_valid;
+  wire pm_ev_row = rs_pm_valid && rs_pm_dec;
 
   wire [CNT_W-1:0] pm_inc_ones = (pm_ev_blk ? {{(CNT_W - BLK_W) {1'b0}}, pm_blk_ones_q} : {CNT_W{1'b0}}) +
       (pm_ev_rs ? {{(CNT_W - RS_BIT_W) {1'b0}}, rs_pm_ones} : {CNT_W{1'b0}});
@@ -304,7 +352,7 @@ module cgf_pm (
       {CNT_W{1'b0}};
   wire [CNT_W-1:0] pm_inc_rs_uncorr = pm_ev_rs ? {{(CNT_W - RS_CW_W) {1'b0}}, rs_pm_uncorr} :
       {CNT_W{1'b0}};
-  wire [CNT_W-1:0] pm_inc_rs_rows = {{(CNT_W - 1) {1'b0}}, pm_ev_rs};
+  wire [CNT_W-1:0] pm_inc_rs_rows = {{(CNT_W - 1) {1'b0}}, pm_ev_row};
 
   // Interval counters. An event in the tick cycle goes into the latched values.
   reg [CNT_W-1:0] pm_ones_q;
@@ -417,12 +465,12 @@ module cgf_pm (
       {{(BITS_W + 1 - CNT_W) {1'b0}}, pm_inc_ones} + {{(BITS_W + 1 - CNT_W) {1'b0}}, pm_inc_zeros};
   wire [BITS_W-1:0] pm_bits_next = pm_bits_sum[BITS_W] ? {BITS_W{1'b1}} : pm_bits_sum[BITS_W-1:0];
   wire [BUDGET_W:0] pm_sd_sum = {1'b0, pm_sd_budget_q} +
-      {1'b0, pm_ev_blk ? pm_sd_blk : {BUDGET_W{1'b0}}} + {1'b0, pm_ev_rs ? pm_sd_row : {BUDGET_W{1'b0}}};
+      {1'b0, pm_ev_blk ? pm_sd_blk : {BUDGET_W{1'b0}}} + {1'b0, pm_ev_row ? pm_sd_row : {BUDGET_W{1'b0}}};
   wire [BUDGET_W:0] pm_sf_sum = {1'b0, pm_sf_budget_q} +
-      {1'b0, pm_ev_blk ? pm_sf_blk : {BUDGET_W{1'b0}}} + {1'b0, pm_ev_rs ? pm_sf_row : {BUDGET_W{1'b0}}};
+      {1'b0, pm_ev_blk ? pm_sf_blk : {BUDGET_W{1'b0}}} + {1'b0, pm_ev_row ? pm_sf_row : {BUDGET_W{1'b0}}};
   wire [BUDGET_W-1:0] pm_sd_next = pm_sd_sum[BUDGET_W] ? {BUDGET_W{1'b1}} : pm_sd_sum[BUDGET_W-1:0];
   wire [BUDGET_W-1:0] pm_sf_next = pm_sf_sum[BUDGET_W] ? {BUDGET_W{1'b1}} : pm_sf_sum[BUDGET_W-1:0];
-  wire pm_any_next = pm_any_q || pm_ev_blk || pm_ev_rs;
+  wire pm_any_next = pm_any_q || pm_ev_blk || pm_ev_row;
 
   reg pm_close_q;
   reg [BITS_W-1:0] pm_close_bits_q;

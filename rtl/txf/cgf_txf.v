@@ -13,6 +13,11 @@ module cgf_txf (
     s_axis_tready,
     s_axis_tdata,
     s_axis_tuser,
+    rgn_slave,
+    rgn_mfas,
+    rgn_rs,
+    cfg_fec_follow,
+    txf_enc_rst_n,
     cfg_inj_rand_en,
     cfg_inj_rand_thr,
     cfg_inj_mask_en,
@@ -80,6 +85,11 @@ module cgf_txf (
   output wire s_axis_tready;
   input wire [CGF_WORD-1:0] s_axis_tdata;
   input wire [0:0] s_axis_tuser;
+  input wire rgn_slave;
+  input wire [CGF_FWW-1:0] rgn_mfas;
+  input wire rgn_rs;
+  input wire cfg_fec_follow;
+  output wire txf_enc_rst_n;
   input wire cfg_inj_rand_en;
   input wire [15:0] cfg_inj_rand_thr;
   input wire cfg_inj_mask_en;
@@ -178,11 +188,24 @@ module cgf_txf (
   wire txf_take;
   wire txf_use;
   wire txf_drop;
+  wire [CGF_WORD-1:0] txf_client;
   wire txf_frame_end;
+  wire txf_sync;
+  wire txf_jump;
+  wire [CGF_FWW-1:0] txf_word_now;
+  wire [CGF_FWW-1:0] txf_mfas_now;
 
   // A request while the unit is in reset must not reach the client or the ring
   assign txf_req = tx_line_req & rst_n;
-  assign txf_plan = TXF_PLAN[txf_word_q*TXF_PLAN_W+:TXF_PLAN_W];
+
+  // In the regenerator a readout frame start is frame word 0 of the receive MFAS. A frame start
+  // that finds the count elsewhere is a jump, and the block it cuts is not encoded.
+  assign txf_sync = rgn_slave & txf_req & s_axis_tvalid & s_axis_tuser[0];
+  assign txf_jump = txf_sync & (txf_word_q != {CGF_FWW{1'b0}} | txf_mfas_q != rgn_mfas);
+  assign txf_word_now = txf_sync ? {CGF_FWW{1'b0}} : txf_word_q;
+  assign txf_mfas_now = txf_sync ? rgn_mfas : txf_mfas_q;
+
+  assign txf_plan = TXF_PLAN[txf_word_now*TXF_PLAN_W+:TXF_PLAN_W];
   assign txf_info_here = txf_plan[TXF_P_INFO];
   assign txf_slot = txf_plan[TXF_P_SLOT+:TXF_SLOT_W];
   assign txf_slot0 = txf_slot == {TXF_SLOT_W{1'b0}};
@@ -190,15 +213,16 @@ module cgf_txf (
   assign txf_take = s_axis_tready & s_axis_tvalid;
   assign txf_use = txf_take & (txf_slot0 ? s_axis_tuser[0] : ~txf_discard_q);
   assign txf_drop = txf_take & ~txf_use;
-  assign txf_frame_end = txf_word_q == CGF_FRAME_WORDS[CGF_FWW-1:0] - 1'b1;
+  assign txf_client = txf_use ? s_axis_tdata : {CGF_WORD{1'b0}};
+  assign txf_frame_end = txf_word_now == CGF_FRAME_WORDS[CGF_FWW-1:0] - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txf_word_q <= {CGF_FWW{1'b0}};
       txf_mfas_q <= {CGF_FWW{1'b0}};
     end else if (txf_req) begin
-      txf_word_q <= txf_frame_end ? {CGF_FWW{1'b0}} : txf_word_q + 1'b1;
-      if (txf_frame_end) txf_mfas_q <= txf_mfas_q + 1'b1;
+      txf_word_q <= txf_frame_end ? {CGF_FWW{1'b0}} : txf_word_now + 1'b1;
+      txf_mfas_q <= txf_frame_end ? txf_mfas_now + 1'b1 : txf_mfas_now;
     end
   end
 
@@ -207,8 +231,14 @@ module cgf_txf (
   wire [7:0] txf_ann;
   wire txf_mode_rs;
   wire txf_prev_sf;
+  wire txf_commit;
+  wire txf_mode_sts;
+  wire [7:0] txf_ann_now;
+  wire txf_rs_now;
+  wire txf_prev_sf_now;
 
-  assign txf_blk_start = txf_req && txf_word_q == {CGF_FWW{1'b0}} && txf_mfas_q[2:0] == 3'd0;
+  assign txf_blk_start = txf_req && txf_word_now == {CGF_FWW{1'b0}} && txf_mfas_now[2:0] == 3'd0;
+  assign txf_commit = cfg_fec_commit & ~cfg_fec_follow;
 
   cgf_txf_mode u_mode (
       .clk            (clk),
@@ -217,13 +247,52 @@ module cgf_txf (
       .mode_blk_start (txf_blk_start),
       .cfg_fec_mode   (cfg_fec_mode),
       .cfg_fec_lead   (cfg_fec_lead),
-      .cfg_fec_commit (cfg_fec_commit),
+      .cfg_fec_commit (txf_commit),
       .mode_ann       (txf_ann),
       .mode_rs_q      (txf_mode_rs),
       .mode_prev_sf_q (txf_prev_sf),
-      .sts_fec_mode_tx(sts_fec_mode_tx),
+      .sts_fec_mode_tx(txf_mode_sts),
       .sts_fec_pending(sts_fec_pending)
   );
+
+  // Encoder run state. The encoder is held in reset from a jump to the next block start. The reset
+  // is released at the end of that block start's request cycle, in time for its word 0, and is
+  // asserted one cycle after the jump because the ring read of the request before returns then.
+  reg  txf_enc_run_q;
+  reg  txf_enc_rst_q;
+  reg  txf_first_q;
+  reg  txf_follow_rs_q;
+  reg  txf_follow_prev_sf_q;
+  wire txf_enc_run_d;
+
+  assign txf_enc_run_d = txf_jump ? 1'b0 : txf_blk_start ? 1'b1 : txf_enc_run_q;
+  // The unit reset is ANDed in so that the encoder is in reset as soon as the unit is, before the
+  // first clock edge of a simulation. The two never change in opposite directions together.
+  assign txf_enc_rst_n = rst_n & txf_enc_rst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txf_enc_run_q <= 1'b0;
+      txf_enc_rst_q <= 1'b0;
+      txf_first_q <= 1'b1;
+      txf_follow_rs_q <= 1'b0;
+      txf_follow_prev_sf_q <= 1'b0;
+    end else begin
+      txf_enc_run_q <= txf_enc_run_d;
+      txf_enc_rst_q <= txf_enc_run_d | txf_enc_run_q;
+      if (txf_blk_start) begin
+        txf_first_q <= txf_jump | ~txf_enc_run_q;
+        txf_follow_rs_q <= rgn_rs;
+        txf_follow_prev_sf_q <= ~txf_follow_rs_q;
+      end
+    end
+  end
+
+  // With fec_follow the received mode of each block and its announcement byte go out unchanged
+  assign txf_rs_now = cfg_fec_follow ? txf_follow_rs_q : txf_mode_rs;
+  assign txf_prev_sf_now = (cfg_fec_follow ? txf_follow_prev_sf_q : txf_prev_sf) & ~txf_first_q;
+  assign txf_ann_now = cfg_fec_follow ? txf_client[CGF_WORD-1-8*CGF_ANN_BYTE-:8] : txf_ann;
+  assign sts_fec_mode_tx = cfg_fec_follow ? txf_follow_rs_q : txf_mode_sts;
 
   // Client realignment and status
   always @(posedge clk or negedge rst_n) begin
@@ -243,9 +312,6 @@ module cgf_txf (
   reg [TXF_PLAN_W-1:0] txf_plan_s1;
   reg [CGF_FWW-1:0] txf_word_s1;
   reg [CGF_FWW-1:0] txf_mfas_s1;
-  wire [CGF_WORD-1:0] txf_client;
-
-  assign txf_client = txf_use ? s_axis_tdata : {CGF_WORD{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,22 +325,23 @@ module cgf_txf (
 
   always @(posedge clk) begin
     txf_plan_s1 <= txf_plan;
-    txf_word_s1 <= txf_word_q;
-    txf_mfas_s1 <= txf_mfas_q;
+    txf_word_s1 <= txf_word_now;
+    txf_mfas_s1 <= txf_mfas_now;
     txf_info_data <= txf_slot0 ? {
       CGF_FAS,
-      txf_mfas_q,
+      txf_mfas_now,
       txf_client[CGF_WORD-1-8*(CGF_MFAS_BYTE+1):CGF_WORD-8*CGF_ANN_BYTE],
-      txf_ann,
+      txf_ann_now,
       txf_client[CGF_WORD-1-8*(CGF_ANN_BYTE+1):0]
     } : txf_client;
-    txf_info_index <= txf_mfas_q[2:0] * CGF_FRAME_INFO_WORDS[CGF_IWW-1:0] + {{(CGF_IWW - TXF_SLOT_W) {1'b0}}, txf_slot};
-    txf_info_start <= txf_slot0 && txf_mfas_q[2:0] == 3'd0;
-    txf_info_slot <= txf_mfas_q[3];
+    txf_info_index <= txf_mfas_now[2:0] * CGF_FRAME_INFO_WORDS[CGF_IWW-1:0] + {{(CGF_IWW - TXF_SLOT_W) {1'b0}}, txf_slot};
+    txf_info_start <= txf_slot0 && txf_mfas_now[2:0] == 3'd0;
+    txf_info_slot <= txf_mfas_now[3];
   end
 
   // Parity of frame rows 18 to 31 belongs to this block, rows 0 to 17 to the previous one. Right
-  // after reset there is no previous block, so those rows carry zeros and the ring is not read.
+  // after reset or a jump there is no previous block, so those rows carry zeros and the ring is
+  // not read. Nor is it read for a block the encoder did not see from its start.
   wire txf_par_here;
   wire [TXF_FROW_W-1:0] txf_frow_s1;
   wire txf_par_own;
@@ -286,13 +353,14 @@ module cgf_txf (
   assign txf_par_own = txf_frow_s1 >= CGF_PAR_LAG[TXF_FROW_W-1:0];
   // Row of the parity stream, taken modulo the 32 frame rows of a block for both owners
   assign txf_prow_s1 = txf_frow_s1 - CGF_PAR_LAG[TXF_FROW_W-1:0];
-  assign txf_par_rd = txf_par_here & (txf_par_own | txf_par_live_q);
+  assign txf_par_rd = txf_par_here & (txf_par_own ? txf_enc_run_q : txf_par_live_q);
   assign txf_par_slot = txf_par_own ? txf_mfas_s1[3] : ~txf_mfas_s1[3];
   assign txf_par_index = {txf_prow_s1, txf_plan_s1[TXF_P_PWORD+:2]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) txf_par_live_q <= 1'b0;
-    else if (txf_par_here && txf_par_own) txf_par_live_q <= 1'b1;
+    else if (txf_jump) txf_par_live_q <= 1'b0;
+    else if (txf_par_rd && txf_par_own) txf_par_live_q <= 1'b1;
   end
 
   // The ring is read the same way in both modes, which keeps its write and read order. Its word is
@@ -301,8 +369,8 @@ module cgf_txf (
   wire txf_par_rs_s1;
   wire txf_par_blank_s1;
 
-  assign txf_par_rs_s1 = txf_mode_rs && (txf_par_own || !txf_prev_sf);
-  assign txf_par_blank_s1 = !txf_par_rs_s1 && (!txf_par_rd || (!txf_par_own && !txf_prev_sf));
+  assign txf_par_rs_s1 = txf_rs_now && (txf_par_own || !txf_prev_sf_now);
+  assign txf_par_blank_s1 = !txf_par_rs_s1 && (!txf_par_rd || (!txf_par_own && !txf_prev_sf_now));
   assign txf_rs_rd = txf_par_here;
   assign txf_rs_fec = {txf_frow_s1[0], txf_plan_s1[TXF_P_PWORD+:2]};
 

@@ -7,30 +7,56 @@ BUF_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -I
 
 # Seed, gearbox placement and scenario of each run
 BUF_RUNS := 1:spread: 2:bunched: 3:random: 4:spread:+reset 5:bunched:+resync
+BUF_SMALL_RUNS := 6:random:+resync 7:spread:+reset
 
 TEST_TARGETS += test-buf
 LINT_TARGETS += lint-buf
-.PHONY: test-buf lint-buf
+.PHONY: test-buf test-buf-small elab-buf-small lint-buf
 
 $(BUF_BUILD)/tb_buf: $(BUF_RTL) $(BUF_TB) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(BUF_BUILD)
 	$(VERILATOR) $(BUF_VFLAGS) -Mdir $(BUF_BUILD)/obj -o ../tb_buf $(BUF_TB) $(BUF_RTL)
 
-test-buf: $(BUF_BUILD)/tb_buf
-	@set -e; for run in $(BUF_RUNS); do \
+$(BUF_BUILD)/small/tb_buf: $(BUF_RTL) $(BUF_TB) $(wildcard rtl/include/*.vh)
+	@mkdir -p $(BUF_BUILD)/small
+	$(VERILATOR) $(BUF_VFLAGS) +define+CGF_SMALL -Mdir $(BUF_BUILD)/small/obj -o ../tb_buf \
+		$(BUF_TB) $(BUF_RTL)
+
+# Runs of one build: binary, runs, target name
+define buf_runs
+	@set -e; for run in $(2); do \
 		seed=$${run%%:*}; rest=$${run#*:}; gearbox=$${rest%%:*}; extra=$${rest#*:}; \
-		log=$(BUF_BUILD)/run_$$seed.log; \
-		echo "$(BUF_BUILD)/tb_buf +seed=$$seed +gearbox=$$gearbox $$extra"; \
-		if ! $(BUF_BUILD)/tb_buf +seed=$$seed +gearbox=$$gearbox $$extra +blocks=6 \
+		log=$(dir $(1))run_$$seed.log; \
+		echo "$(1) +seed=$$seed +gearbox=$$gearbox $$extra"; \
+		if ! $(1) +seed=$$seed +gearbox=$$gearbox $$extra +blocks=6 \
 			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; then \
-			tail -n 30 $$log; echo "test-buf: FAIL (seed $$seed)"; exit 1; fi; \
+			tail -n 30 $$log; echo "$(3): FAIL (seed $$seed)"; exit 1; fi; \
 		grep '^tb_buf\|^cgf_buf_chk' $$log; \
-		grep -q '^PASS tb_buf' $$log || { tail -n 30 $$log; echo "test-buf: FAIL (seed $$seed)"; exit 1; }; \
+		grep -q '^PASS tb_buf' $$log || { tail -n 30 $$log; echo "$(3): FAIL (seed $$seed)"; exit 1; }; \
 		grep '^PASS' $$log; \
 	done
+endef
+
+test-buf: $(BUF_BUILD)/tb_buf test-buf-small
+	$(call buf_runs,$(BUF_BUILD)/tb_buf,$(BUF_RUNS),test-buf)
 	@echo "test-buf: PASS"
 
+# Reduced build: same testbench, then a structural check of the elaborated netlist
+test-buf-small: $(BUF_BUILD)/small/tb_buf elab-buf-small
+	$(call buf_runs,$(BUF_BUILD)/small/tb_buf,$(BUF_SMALL_RUNS),test-buf-small)
+	@echo "test-buf-small: PASS"
+
+elab-buf-small:
+	@mkdir -p $(BUF_BUILD)/small
+	$(YOSYS) -q -l $(BUF_BUILD)/small/elab.log \
+		-p 'read_slang -Irtl/include -D CGF_SMALL --top cgf_buf $(BUF_RTL); script syn/elab_check.ys'
+
+# The reduced build compares against constants that its sizes make fixed (CMPCONST, UNSIGNED)
 lint-buf:
 	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module cgf_buf $(BUF_RTL)
+	$(VERILATOR) --lint-only -Wall -Wno-CMPCONST -Wno-UNSIGNED -Irtl/include +define+CGF_SMALL \
+		--top-module cgf_buf $(BUF_RTL)
 	$(SLANG) -q -Irtl/include --top cgf_buf $(BUF_RTL)
+	$(SLANG) -q -Irtl/include -D CGF_SMALL --top cgf_buf $(BUF_RTL)
 	$(SLANG) -q -Irtl/include --top tb_buf $(BUF_RTL) $(BUF_TB)
+	$(SLANG) -q -Irtl/include -D CGF_SMALL --top tb_buf $(BUF_RTL) $(BUF_TB)

@@ -12,6 +12,22 @@ module tb_buf;
   localparam int SlipLine = CGF_FRAME_WORDS - 60;
   localparam int GridBits = CGF_GRID;
   localparam int MapBits = CGF_NSOLV * CGF_GRID;
+  localparam int TileBits = CGF_TILE * CGF_TILE;
+
+  // Flips forced into row 0 and the last info row stay inside the info columns
+  localparam int RowZeroSpan = (CGF_INFO_COLS - CGF_VZ > CGF_WORD) ? CGF_WORD - 1 :
+      CGF_INFO_COLS - CGF_VZ - 1;
+  localparam int LastRowSpan = (CGF_INFO_COLS > 100) ? 100 : CGF_INFO_COLS - 1;
+
+  // In the reduced build the whole info area is the first bit of word 0, so few words carry
+  // flips and none spans two rows
+`ifdef CGF_SMALL
+  localparam int MinFlippedWords = 2;
+  localparam int MinStraddled = 0;
+`else
+  localparam int MinFlippedWords = 100;
+  localparam int MinStraddled = 100;
+`endif
 
   // Clock, reset and DUT
   logic clk = 1'b0;
@@ -46,70 +62,84 @@ module tb_buf;
   logic buf_out_oof;
 
   cgf_buf dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rxa_first      (rxa_first),
-      .rxa_info_valid (rxa_info_valid),
-      .rxa_info_data  (rxa_info_data),
-      .rxa_info_index (rxa_info_index),
-      .rxa_info_slot  (rxa_info_slot),
-      .rxa_info_sof   (rxa_info_sof),
-      .rxa_info_sync  (rxa_info_sync),
-      .rxa_info_rs    (1'b0),
-      .rxa_info_prev_rs(1'b0),
-      .rxa_info_bypass(1'b0),
-      .rs_rec_valid   (1'b0),
-      .rs_rec_slot    ('0),
-      .rs_rec_frow    ('0),
-      .rs_rec_dec     (1'b0),
-      .rs_rec_uncorr  ('0),
-      .rs_rec_ent_valid('0),
-      .rs_rec_ent_lane('0),
-      .rs_rec_ent_value('0),
-      .rs_rec_corr_cws('0),
-      .rs_rec_uncorr_cws('0),
-      .sts_rs_corrected(),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rxa_first           (rxa_first),
+      .rxa_info_valid      (rxa_info_valid),
+      .rxa_info_data       (rxa_info_data),
+      .rxa_info_index      (rxa_info_index),
+      .rxa_info_slot       (rxa_info_slot),
+      .rxa_info_sof        (rxa_info_sof),
+      .rxa_info_sync       (rxa_info_sync),
+      .rxa_info_rs         (1'b0),
+      .rxa_info_prev_rs    (1'b0),
+      .rxa_info_bypass     (1'b0),
+      .rs_rec_valid        (1'b0),
+      .rs_rec_slot         ('0),
+      .rs_rec_frow         ('0),
+      .rs_rec_dec          (1'b0),
+      .rs_rec_uncorr       ('0),
+      .rs_rec_ent_valid    ('0),
+      .rs_rec_ent_lane     ('0),
+      .rs_rec_ent_value    ('0),
+      .rs_rec_symbols      ('0),
+      .rs_rec_corr_cws     ('0),
+      .rs_rec_uncorr_cws   ('0),
+      .rs_rec_fec_ones     ('0),
+      .rs_rec_fec_zeros    ('0),
+      .sts_rs_corrected    (),
       .sts_rs_uncorrectable(),
-      .rxa_par_valid  (1'b0),
-      .rxa_par_data   ('0),
-      .rxa_par_index  ('0),
-      .rxa_par_slot   ('0),
-      .itr_flip_valid (itr_flip_valid),
-      .itr_flip_col   (itr_flip_col),
-      .itr_flip_first (itr_flip_first),
-      .itr_flip_group (itr_flip_group),
-      .itr_flip_slot  (itr_flip_slot),
-      .itr_flip_map   (itr_flip_map),
-      .itr_blk_start  (itr_blk_start),
-      .itr_blk_done   (itr_blk_done),
-      .itr_blk_slot   (itr_blk_slot),
-      .itr_blk_decoded(itr_blk_decoded),
-      .itr_blk_uncorr (itr_blk_uncorr),
-      .buf_rd_start   (buf_rd_start),
-      .buf_rd_slot    (buf_rd_slot),
-      .buf_out_valid  (buf_out_valid),
-      .buf_out_data   (buf_out_data),
-      .buf_out_sof    (buf_out_sof),
-      .buf_out_err    (buf_out_err),
-      .buf_out_oof    (buf_out_oof),
-      .buf_pm_start       (),
-      .buf_pm_start_slot  (),
-      .buf_pm_info_valid  (),
-      .buf_pm_info_slot   (),
-      .buf_pm_info_data   (),
-      .buf_pm_info_mask   (),
-      .buf_pm_rpar_valid  (),
-      .buf_pm_rpar_slot   (),
-      .buf_pm_rpar_data   (),
-      .buf_pm_rpar_mask   (),
-      .buf_pm_cpar_valid  (),
-      .buf_pm_cpar_slot   (),
-      .buf_pm_cpar_data   (),
-      .buf_pm_cpar_mask   (),
-      .buf_pm_done        (),
-      .buf_pm_done_slot   (),
-      .buf_pm_done_decoded(),
-      .buf_pm_done_uncorr ()
+      .rxa_par_valid       (1'b0),
+      .rxa_par_data        ('0),
+      .rxa_par_index       ('0),
+      .rxa_par_slot        ('0),
+      .itr_flip_valid      (itr_flip_valid),
+      .itr_flip_col        (itr_flip_col),
+      .itr_flip_first      (itr_flip_first),
+      .itr_flip_group      (itr_flip_group),
+      .itr_flip_slot       (itr_flip_slot),
+      .itr_flip_map        (itr_flip_map),
+      .itr_blk_start       (itr_blk_start),
+      .itr_blk_done        (itr_blk_done),
+      .itr_blk_slot        (itr_blk_slot),
+      .itr_blk_decoded     (itr_blk_decoded),
+      .itr_blk_uncorr      (itr_blk_uncorr),
+      .buf_rd_start        (buf_rd_start),
+      .buf_rd_slot         (buf_rd_slot),
+      .buf_out_valid       (buf_out_valid),
+      .buf_out_data        (buf_out_data),
+      .buf_out_sof         (buf_out_sof),
+      .buf_out_err         (buf_out_err),
+      .buf_out_oof         (buf_out_oof),
+      .buf_pm_start        (),
+      .buf_pm_start_slot   (),
+      .buf_pm_info_valid   (),
+      .buf_pm_info_slot    (),
+      .buf_pm_info_data    (),
+      .buf_pm_info_mask    (),
+      .buf_pm_rs_mask      (),
+      .buf_pm_rs_split     (),
+      .buf_pm_rs_start     (),
+      .buf_pm_rs_end       (),
+      .buf_pm_rs_row       (),
+      .buf_pm_rs_row_dec   (),
+      .buf_pm_rs_symbols   (),
+      .buf_pm_rs_corr      (),
+      .buf_pm_rs_uncorr    (),
+      .buf_pm_rs_fec_ones  (),
+      .buf_pm_rs_fec_zeros (),
+      .buf_pm_rpar_valid   (),
+      .buf_pm_rpar_slot    (),
+      .buf_pm_rpar_data    (),
+      .buf_pm_rpar_mask    (),
+      .buf_pm_cpar_valid   (),
+      .buf_pm_cpar_slot    (),
+      .buf_pm_cpar_data    (),
+      .buf_pm_cpar_mask    (),
+      .buf_pm_done         (),
+      .buf_pm_done_slot    (),
+      .buf_pm_done_decoded (),
+      .buf_pm_done_uncorr  ()
   );
 
   // Random RAM contents at time 0. The loop bounds are variables to keep the loops rolled.
@@ -144,6 +174,24 @@ module tb_buf;
   initial begin
     wait (fill_go);
     for (int a = 0; a < fill_ring; a++) dut.u_pace.u_ring.mem[a] = {$urandom, $urandom};
+  end
+
+  // Bitmap copy of one slot, taken on falling edges while a compare is pending. The loop bound is
+  // a variable for the same reason as above.
+  bit [TileBits-1:0] bank_copy[CGF_NTILE][CGF_NTILE];
+  int snap_state = 0;
+  int snap_slot = 0;
+  int snap_blk = 0;
+  int snap_words = 0;
+
+  for (genvar s = 0; s < CGF_SLOTS; s++) begin : g_snap_slot
+    for (genvar b = 0; b < CGF_NTILE; b++) begin : g_snap_bank
+      always @(negedge clk) begin
+        if (snap_state != 0 && snap_slot == s)
+          for (int a = 0; a < snap_words; a++)
+          bank_copy[b][a] = dut.g_bitmap[s].u_bitmap.g_bank[b].u_bank.u_ram.mem[a];
+      end
+    end
   end
 
   // Reference model state
@@ -242,6 +290,7 @@ module tb_buf;
   int straddled_words;
   int lost_at_reset;
   int rd_start_checks;
+  int bitmaps_checked;
   longint rd_starts[$];
   int rd_start_slots[$];
 
@@ -320,18 +369,31 @@ module tb_buf;
     end
 
     // Row pass 1 always touches both sides of its split and the first and last info words
+    if (CGF_RP1_HIDDEN > 0) begin
+      b.flip_hp.push_back(0);
+      b.flip_row.push_back(CGF_RP1_HIDDEN * CGF_NSOLV - 1 - $urandom_range(CGF_NSOLV - 1));
+      b.flip_col.push_back($urandom_range(CGF_COLS - 1));
+    end
     b.flip_hp.push_back(0);
-    b.flip_row.push_back(CGF_RP1_HIDDEN * CGF_NSOLV - 1 - $urandom_range(15));
-    b.flip_col.push_back($urandom_range(CGF_COLS - 1));
-    b.flip_hp.push_back(0);
-    b.flip_row.push_back(CGF_RP1_HIDDEN * CGF_NSOLV + $urandom_range(15));
+    b.flip_row.push_back(CGF_RP1_HIDDEN * CGF_NSOLV + $urandom_range(CGF_NSOLV - 1));
     b.flip_col.push_back($urandom_range(CGF_INFO_COLS - 1));
     b.flip_hp.push_back(0);
     b.flip_row.push_back(0);
-    b.flip_col.push_back(CGF_VZ + $urandom_range(511));
+    b.flip_col.push_back(CGF_VZ + $urandom_range(RowZeroSpan));
     b.flip_hp.push_back(0);
     b.flip_row.push_back(CGF_INFO_ROWS - 1);
-    b.flip_col.push_back(CGF_INFO_COLS - 1 - $urandom_range(100));
+    b.flip_col.push_back(CGF_INFO_COLS - 1 - $urandom_range(LastRowSpan));
+
+    // With a single info bit, every other block ends with that bit flipped
+    if (CGF_INFO_BITS < CGF_WORD && b.id % 2 == 0) begin
+      int hits = 0;
+      foreach (b.flip_hp[i]) if (b.flip_row[i] == 0 && b.flip_col[i] == CGF_VZ) hits++;
+      if (hits % 2 == 0) begin
+        b.flip_hp.push_back($urandom_range(CGF_HALF_PASSES - 1));
+        b.flip_row.push_back(0);
+        b.flip_col.push_back(CGF_VZ);
+      end
+    end
 
     foreach (b.flip_hp[i]) b.bitmap[b.flip_row[i]][b.flip_col[i]] ^= 1'b1;
   endtask
@@ -552,10 +614,16 @@ module tb_buf;
         fail($sformatf("testbench decode of block %0d ended after its readout", b.id));
       for (int k = 0; k < CGF_WORD; k++) begin
         int p = CGF_WORD * w.index + k + CGF_VZ;
-        mask[CGF_WORD-1-k] = b.bitmap[p/CGF_INFO_COLS][p%CGF_INFO_COLS];
+        if (p - CGF_VZ < CGF_INFO_BITS)
+          mask[CGF_WORD-1-k] = b.bitmap[p/CGF_INFO_COLS][p%CGF_INFO_COLS];
       end
       expect_data ^= mask;
       expect_err = b.uncorr;
+      if (w.index == 0 && snap_state == 0) begin
+        snap_state = 1;
+        snap_slot  = b.slot;
+        snap_blk   = b.id;
+      end
       applied_words++;
       if (mask != '0 && b.must_decode) forced_words++;
       if (mask != '0) begin
@@ -603,6 +671,24 @@ module tb_buf;
       reset_at = cyc + 300;
   endtask
 
+  // Tile (I,J) sits in bank (I+J) mod CGF_NTILE at word I, bit CGF_TILE*y+x for row
+  // CGF_TILE*I+y and column CGF_TILE*J+x
+  task automatic check_bitmap();
+    blk_c b;
+    int   bad = 0;
+    if (!blks.exists(snap_blk)) return;
+    b = blks[snap_blk];
+    for (int r = 0; r < GridBits; r++) begin
+      for (int c = 0; c < GridBits; c++) begin
+        int tile_row = r / CGF_TILE;
+        int bank = (tile_row + c / CGF_TILE) % CGF_NTILE;
+        if (bank_copy[bank][tile_row][CGF_TILE*(r%CGF_TILE)+c%CGF_TILE] != b.bitmap[r][c]) bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("bitmap of block %0d differs in %0d bits", b.id, bad));
+    bitmaps_checked++;
+  endtask
+
   // Main loop
   longint watchdog;
 
@@ -614,6 +700,7 @@ module tb_buf;
     resync_test = $test$plusargs("resync");
     void'($urandom(seed));
     fill_words = CGF_NTILE;
+    snap_words = CGF_NTILE;
     fill_chunks = CGF_TILE * CGF_TILE / 32;
     fill_entries = InfoWords;
     fill_ring = $size(dut.u_pace.u_ring.mem);
@@ -671,6 +758,12 @@ module tb_buf;
         rd_starts.push_back(cyc);
         rd_start_slots.push_back(buf_rd_slot);
       end
+      if (snap_state == 2) begin
+        check_bitmap();
+        snap_state = 0;
+      end else if (snap_state == 1) begin
+        snap_state = 2;
+      end
       if (buf_out_valid) check_output();
       if (words.size() > 0 && words[0].first_cyc + Delay < cyc && reset_cycles_left == 0 && rst_n)
         fail($sformatf("word index %0d never came out", words[0].index));
@@ -718,8 +811,10 @@ module tb_buf;
 
     // The run must have exercised what it claims
     if (decoded_blocks < 2) fail($sformatf("only %0d decoded blocks", decoded_blocks));
-    if (flipped_words < 100) fail($sformatf("only %0d words carried flips", flipped_words));
-    if (straddled_words < 100) fail("too few corrected words across two rows");
+    if (flipped_words < MinFlippedWords)
+      fail($sformatf("only %0d words carried flips", flipped_words));
+    if (straddled_words < MinStraddled) fail("too few corrected words across two rows");
+    if (bitmaps_checked < 2) fail($sformatf("only %0d bitmaps compared", bitmaps_checked));
     if (err_words == outputs) fail("no corrected word");
     if (oof_words == 0) fail("no out-of-frame word");
     if (reset_test && !reset_done) fail("reset scenario never ran");
@@ -735,6 +830,7 @@ module tb_buf;
         firsts, outputs, applied_words, flipped_words, flipped_bits);
     $display("tb_buf: %0d decoded blocks, %0d err, %0d oof, %0d sof, %0d block starts, %0d cycles",
              decoded_blocks, err_words, oof_words, sof_words, rd_start_checks, cyc);
+    $display("tb_buf: %0d bitmaps of %0d by %0d compared", bitmaps_checked, GridBits, GridBits);
     if (errors == 0) begin
       $display("PASS tb_buf %s seed %0d", run_name, seed);
       $finish;

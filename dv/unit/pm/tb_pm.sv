@@ -1,10 +1,13 @@
-// Unit testbench for cgf_pm against its own count of every block, interval and SD/SF state
+// Unit testbench for cgf_pm against its own count of every block, RS frame row, interval and SD/SF state
 module tb_pm;
 
   localparam int Slots = 3;
   localparam int BlockBits = 1039214;
   localparam int RsRowBits = 32640;
   localparam int ResultLatency = 4;
+  localparam int RowLatency = 5;
+  localparam int BlockWords = 1912;
+  localparam int RowLanes = 239;
   localparam int ClearRun = 3;
   localparam longint Max32 = 64'hFFFF_FFFF;
 
@@ -15,6 +18,15 @@ module tb_pm;
     bit decoded;
     bit uncorr;
   } block_t;
+
+  typedef struct {
+    bit dec;
+    longint ones;
+    longint zeros;
+    int symbols;
+    int corr;
+    int uncorr;
+  } rs_row_t;
 
   typedef struct {
     longint ones;
@@ -48,12 +60,17 @@ module tb_pm;
   logic [1:0] buf_pm_done_slot = '0;
   logic buf_pm_done_decoded = 1'b0;
   logic buf_pm_done_uncorr = 1'b0;
-  logic rs_pm_valid = 1'b0;
-  logic [10:0] rs_pm_ones = '0;
-  logic [10:0] rs_pm_zeros = '0;
-  logic [7:0] rs_pm_symbols = '0;
-  logic [4:0] rs_pm_corr = '0;
-  logic [4:0] rs_pm_uncorr = '0;
+  logic [511:0] buf_pm_rs_mask = '0;
+  logic [2:0] buf_pm_rs_split = 3'd4;
+  logic buf_pm_rs_start = 1'b0;
+  logic buf_pm_rs_end = 1'b0;
+  logic buf_pm_rs_row = 1'b0;
+  logic buf_pm_rs_row_dec = 1'b0;
+  logic [7:0] buf_pm_rs_symbols = '0;
+  logic [4:0] buf_pm_rs_corr = '0;
+  logic [4:0] buf_pm_rs_uncorr = '0;
+  logic [10:0] buf_pm_rs_fec_ones = '0;
+  logic [10:0] buf_pm_rs_fec_zeros = '0;
   logic [31:0] csr_pm_sd_thr = '0;
   logic [31:0] csr_pm_sf_thr = '0;
   wire pm_lat_valid;
@@ -90,12 +107,17 @@ module tb_pm;
       .buf_pm_done_slot   (buf_pm_done_slot),
       .buf_pm_done_decoded(buf_pm_done_decoded),
       .buf_pm_done_uncorr (buf_pm_done_uncorr),
-      .rs_pm_valid        (rs_pm_valid),
-      .rs_pm_ones         (rs_pm_ones),
-      .rs_pm_zeros        (rs_pm_zeros),
-      .rs_pm_symbols      (rs_pm_symbols),
-      .rs_pm_corr         (rs_pm_corr),
-      .rs_pm_uncorr       (rs_pm_uncorr),
+      .buf_pm_rs_mask     (buf_pm_rs_mask),
+      .buf_pm_rs_split    (buf_pm_rs_split),
+      .buf_pm_rs_start    (buf_pm_rs_start),
+      .buf_pm_rs_end      (buf_pm_rs_end),
+      .buf_pm_rs_row      (buf_pm_rs_row),
+      .buf_pm_rs_row_dec  (buf_pm_rs_row_dec),
+      .buf_pm_rs_symbols  (buf_pm_rs_symbols),
+      .buf_pm_rs_corr     (buf_pm_rs_corr),
+      .buf_pm_rs_uncorr   (buf_pm_rs_uncorr),
+      .buf_pm_rs_fec_ones (buf_pm_rs_fec_ones),
+      .buf_pm_rs_fec_zeros(buf_pm_rs_fec_zeros),
       .csr_pm_sd_thr      (csr_pm_sd_thr),
       .csr_pm_sf_thr      (csr_pm_sf_thr),
       .pm_lat_valid       (pm_lat_valid),
@@ -132,6 +154,19 @@ module tb_pm;
   int next_slot = 0;
   block_t due_block[longint];
   int density = 0;
+
+  // RS word stream: the readout position in a block, the frame row the last word ended in and
+  // the lane sums of the rows being read, keyed by frame row
+  bit rs_on = 1'b0;
+  int rs_index = 0;
+  int rs_last_row = -1;
+  longint rs_row_ones[int];
+  longint rs_row_zeros[int];
+  rs_row_t due_row[longint];
+  int rows_done = 0;
+  int rows_split = 0;
+  int rows_cut = 0;
+  int rows_r5 = 0;
 
   // Interval model
   counts_t run;
@@ -192,6 +227,92 @@ module tb_pm;
     return mask;
   endfunction
 
+  // RS fields of one readout word at rs_index. Lane j of info word i is block lane 4i+j, in frame
+  // row (4i+j) / 239. The word starts a row when its first row differs from the last row of the
+  // word before, and ends its first row when it holds that row's lane 238.
+  task automatic drive_rs_word(input bit [511:0] data, input bit events_ok);
+    bit [511:0] mask;
+    int first_row;
+    int split;
+    bit start;
+    bit row_end;
+    first_row = 4 * rs_index / RowLanes;
+    split = RowLanes * (first_row + 1) - 4 * rs_index;
+    row_end = split <= 4;
+    if (split > 4) split = 4;
+    start = first_row != rs_last_row;
+    mask  = rs_on ? random_mask(density) : '0;
+
+    if (start) begin
+      rs_row_ones[first_row]  = 0;
+      rs_row_zeros[first_row] = 0;
+      if (rs_last_row >= 0 && rs_row_ones.exists(rs_last_row)) rows_cut++;
+    end
+    if (split < 4) begin
+      rs_row_ones[first_row+1]  = 0;
+      rs_row_zeros[first_row+1] = 0;
+    end
+    for (int j = 0; j < 4; j++) begin
+      int row = (4 * rs_index + j) / RowLanes;
+      bit [127:0] lane_data = data[511-128*j-:128];
+      bit [127:0] lane_mask = mask[511-128*j-:128];
+      if (!rs_row_ones.exists(row)) begin
+        rs_row_ones[row]  = 0;
+        rs_row_zeros[row] = 0;
+      end
+      rs_row_ones[row] += $countones(lane_data & lane_mask);
+      rs_row_zeros[row] += $countones(~lane_data & lane_mask);
+    end
+
+    buf_pm_rs_mask  <= mask;
+    buf_pm_rs_split <= 3'(split);
+    buf_pm_rs_start <= start;
+    buf_pm_rs_end   <= row_end;
+    buf_pm_rs_row   <= 1'b0;
+    if (row_end) begin
+      rs_row_t row;
+      int fec_ones = $urandom % (density * 4 + 1);
+      int fec_zeros = $urandom % (density * 4 + 1);
+      bit counted = rs_on && events_ok && ($urandom % 8) != 0;
+      row.dec = ($urandom % 6) != 0;
+      row.symbols = $urandom % 129;
+      row.corr = $urandom % 17;
+      row.uncorr = row.dec ? $urandom % 17 : 16;
+      if (!row.dec) begin
+        row.symbols = 0;
+        row.corr = 0;
+        fec_ones = 0;
+        fec_zeros = 0;
+      end
+      row.ones  = rs_row_ones[first_row] + fec_ones;
+      row.zeros = rs_row_zeros[first_row] + fec_zeros;
+      rs_row_ones.delete(first_row);
+      rs_row_zeros.delete(first_row);
+      buf_pm_rs_row <= counted;
+      buf_pm_rs_row_dec <= row.dec;
+      buf_pm_rs_symbols <= 8'(row.symbols);
+      buf_pm_rs_corr <= 5'(row.corr);
+      buf_pm_rs_uncorr <= 5'(row.uncorr);
+      buf_pm_rs_fec_ones <= 11'(fec_ones);
+      buf_pm_rs_fec_zeros <= 11'(fec_zeros);
+      if (counted) begin
+        due_row[cycle+RowLatency] = row;
+        rows_done++;
+        if (split < 4) rows_split++;
+        if (!row.dec) rows_r5++;
+      end
+    end
+    rs_last_row = (4 * rs_index + 3) / RowLanes;
+
+    // Mostly in order, sometimes a jump to a random word, which cuts the row being read
+    if (($urandom % 500) == 0) begin
+      rs_index = $urandom % BlockWords;
+    end else begin
+      rs_index = (rs_index + 1) % BlockWords;
+      if (rs_index == 0) rs_last_row = -1;
+    end
+  endtask
+
   // One cycle of block traffic: a new block start, one info word, one row and one column
   // parity compare and one done, each for a random slot in flight
   task automatic drive_blocks(input bit allow_done);
@@ -236,6 +357,7 @@ module tb_pm;
         buf_pm_info_mask  <= mask;
         sums[s].ones += $countones(data & mask);
         sums[s].zeros += $countones(~data & mask);
+        drive_rs_word(data, allow_done);
         info_left[s]--;
         last_info[s] = cycle;
         break;
@@ -308,9 +430,7 @@ module tb_pm;
 
   // Model of the interval counters for the events of cycle c (the inputs that are set now
   // become visible in cycle c = cycle + 1)
-  task automatic model_cycle(input longint c, input bit tick, input bit rs, input int rs_ones,
-                             input int rs_zeros, input int rs_symbols, input int rs_corr,
-                             input int rs_uncorr);
+  task automatic model_cycle(input longint c, input bit tick);
     counts_t inc = '{default: 0};
     longint inc_bits;
     bit [71:0] inc_sd = '0;
@@ -325,16 +445,19 @@ module tb_pm;
       inc_sf += 72'(thr_sf) * BlockBits;
       event_any = 1'b1;
     end
-    if (rs) begin
-      inc.ones += rs_ones;
-      inc.zeros += rs_zeros;
-      inc.rs_symbols += rs_symbols;
-      inc.rs_corr += rs_corr;
-      inc.rs_uncorr += rs_uncorr;
-      inc.rs_rows++;
-      inc_sd += 72'(thr_sd) * RsRowBits;
-      inc_sf += 72'(thr_sf) * RsRowBits;
-      event_any = 1'b1;
+    if (due_row.exists(c)) begin
+      rs_row_t row = due_row[c];
+      inc.ones += row.ones;
+      inc.zeros += row.zeros;
+      inc.rs_symbols += row.symbols;
+      inc.rs_corr += row.corr;
+      inc.rs_uncorr += row.uncorr;
+      if (row.dec) begin
+        inc.rs_rows++;
+        inc_sd += 72'(thr_sd) * RsRowBits;
+        inc_sf += 72'(thr_sf) * RsRowBits;
+        event_any = 1'b1;
+      end
     end
     inc_bits = inc.ones + inc.zeros;
 
@@ -355,7 +478,7 @@ module tb_pm;
     ticks++;
     if (due_block.exists(c)) tick_with_block++;
     if (due_block.exists(c - 1)) tick_after_block++;
-    if (rs) tick_with_rs++;
+    if (due_row.exists(c)) tick_with_rs++;
     if (run.ones == Max32) saturated++;
     lat_pending = run;
     lat_due = c + 1;
@@ -423,6 +546,30 @@ module tb_pm;
     if (pm_sd !== sd_pending || pm_sf !== sf_pending)
       fail($sformatf("SD %b SF %b, expected %b %b", pm_sd, pm_sf, sd_pending, sf_pending));
 
+    if (dut.rs_pm_valid !== due_row.exists(cycle)) begin
+      fail($sformatf("RS row valid %b", dut.rs_pm_valid));
+    end else if (due_row.exists(cycle)) begin
+      rs_row_t want = due_row[cycle];
+      if (dut.rs_pm_dec != want.dec || dut.rs_pm_ones != want.ones ||
+          dut.rs_pm_zeros != want.zeros || dut.rs_pm_symbols != want.symbols ||
+          dut.rs_pm_corr != want.corr || dut.rs_pm_uncorr != want.uncorr)
+        fail($sformatf(
+             "RS row dec %b ones %0d zeros %0d sym %0d corr %0d unc %0d, expected %b %0d %0d %0d %0d %0d",
+             dut.rs_pm_dec,
+             dut.rs_pm_ones,
+             dut.rs_pm_zeros,
+             dut.rs_pm_symbols,
+             dut.rs_pm_corr,
+             dut.rs_pm_uncorr,
+             want.dec,
+             want.ones,
+             want.zeros,
+             want.symbols,
+             want.corr,
+             want.uncorr
+             ));
+    end
+
     if (dut.pm_blk_valid_q !== due_block.exists(cycle)) begin
       fail($sformatf("block result valid %b", dut.pm_blk_valid_q));
     end else if (due_block.exists(cycle)) begin
@@ -447,16 +594,9 @@ module tb_pm;
   endtask
 
   // One cycle: inputs for this cycle, the model's view of it, then the outputs at the falling edge
-  task automatic step(input bit allow_done, input bit rs_on, input int tick_kind, input bit tick_ok,
-                      output bit tick);
-    bit rs;
-    int rs_ones;
-    int rs_zeros;
-    int rs_symbols;
-    int rs_corr;
-    int rs_uncorr;
+  task automatic step(input bit allow_done, input bit rs_enable, input int tick_kind,
+                      input bit tick_ok, output bit tick);
     bit events_ok;
-    int rs_spread = density * 33 > 2047 ? 2047 : density * 33;
 
     @(posedge clk);
     cycle++;
@@ -465,32 +605,21 @@ module tb_pm;
       $fatal(1, "FAIL: tb_pm watchdog at cycle %0d", cycle);
     end
     events_ok = allow_done && cycle >= quiet_until;
+    rs_on = rs_enable;
     drive_blocks(events_ok);
-    rs = rs_on && events_ok && ($urandom % 60) == 0;
-    rs_ones = $urandom % (rs_spread + 1);
-    rs_zeros = $urandom % (rs_spread + 1);
-    rs_symbols = $urandom % 129;
-    rs_corr = $urandom % 17;
-    rs_uncorr = $urandom % 17;
-    rs_pm_valid <= rs;
-    rs_pm_ones <= 11'(rs_ones);
-    rs_pm_zeros <= 11'(rs_zeros);
-    rs_pm_symbols <= 8'(rs_symbols);
-    rs_pm_corr <= 5'(rs_corr);
-    rs_pm_uncorr <= 5'(rs_uncorr);
 
     tick = 1'b0;
     if (tick_ok && cycle - last_tick >= 4) begin
       case (tick_kind)
         0: tick = due_block.exists(cycle);
         1: tick = due_block.exists(cycle - 1);
-        2: tick = rs;
+        2: tick = due_row.exists(cycle);
         default: tick = 1'b1;
       endcase
     end
     pm_tick <= tick;
     if (tick) last_tick = cycle;
-    model_cycle(cycle, tick, rs, rs_ones, rs_zeros, rs_symbols, rs_corr, rs_uncorr);
+    model_cycle(cycle, tick);
 
     @(negedge clk);
     check_outputs();
@@ -498,7 +627,7 @@ module tb_pm;
 
   // One interval of a given load. Ticks are placed on a block result, on the cycle after
   // one, on an RS record or at random, and fall back to random after three lengths.
-  task automatic run_interval(input int length, input int load, input bit rs_on,
+  task automatic run_interval(input int length, input int load, input bit rs_enable,
                               input int tick_kind);
     longint start = cycle;
     bit ticked = 1'b0;
@@ -506,7 +635,7 @@ module tb_pm;
     while (!ticked) begin
       int kind;
       kind = (cycle - start >= 3 * length) ? 3 : tick_kind;
-      step(1'b1, rs_on, kind, cycle - start >= length, ticked);
+      step(1'b1, rs_enable, kind, cycle - start >= length, ticked);
     end
   endtask
 
@@ -517,6 +646,7 @@ module tb_pm;
     while (pending) begin
       pending = 1'b0;
       foreach (due_block[c]) if (c >= cycle - 1) pending = 1'b1;
+      foreach (due_row[c]) if (c >= cycle - 1) pending = 1'b1;
       step(1'b0, 1'b0, 3, 1'b0, tick);
     end
     csr_pm_sd_thr <= sd;
@@ -526,29 +656,40 @@ module tb_pm;
     quiet_until = cycle + 6;
   endtask
 
-  // An RS record with every count at its largest in every cycle, long enough to saturate the
-  // bit counters
+  // A whole RS frame row in every cycle with every count at its largest, long enough to
+  // saturate the bit counters
   task automatic run_saturation();
-    longint cycles = (Max32 / 2047) + 10;
-    rs_pm_ones <= 11'h7FF;
-    rs_pm_zeros <= 11'h7FF;
-    rs_pm_symbols <= 8'd128;
-    rs_pm_corr <= 5'd16;
-    rs_pm_uncorr <= 5'd16;
+    longint  cycles = (Max32 / 2047) + 10;
+    rs_row_t row = '{dec: 1'b1, ones: 512 + 2047, zeros: 2047, symbols: 128, corr: 16, uncorr: 16};
+    buf_pm_info_slot <= 2'd0;
+    buf_pm_info_data <= '1;
+    buf_pm_info_mask <= '0;
+    buf_pm_rs_mask <= '1;
+    buf_pm_rs_split <= 3'd4;
+    buf_pm_rs_start <= 1'b1;
+    buf_pm_rs_end <= 1'b1;
+    buf_pm_rs_row <= 1'b1;
+    buf_pm_rs_row_dec <= 1'b1;
+    buf_pm_rs_symbols <= 8'd128;
+    buf_pm_rs_corr <= 5'd16;
+    buf_pm_rs_uncorr <= 5'd16;
+    buf_pm_rs_fec_ones <= 11'h7FF;
+    buf_pm_rs_fec_zeros <= 11'h7FF;
     for (longint i = 0; i <= cycles + 8; i++) begin
       bit tick;
-      bit rs;
       tick = i == cycles;
-      rs   = i < cycles;
       @(posedge clk);
       cycle++;
-      rs_pm_valid <= rs;
+      buf_pm_info_valid <= i < cycles;
+      if (i < cycles) due_row[cycle+RowLatency] = row;
       pm_tick <= tick;
-      model_cycle(cycle, tick, rs, 2047, 2047, 128, 16, 16);
+      model_cycle(cycle, tick);
       @(negedge clk);
       check_outputs();
+      due_row.delete(cycle);
     end
-    rs_pm_valid <= 1'b0;
+    buf_pm_info_valid <= 1'b0;
+    buf_pm_rs_row <= 1'b0;
     pm_tick <= 1'b0;
   endtask
 
@@ -594,11 +735,15 @@ module tb_pm;
     $display(
         "tb_pm: SD declared %0d cleared %0d, SF declared %0d cleared %0d, %0d saturated intervals",
         sd_declared, sd_cleared, sf_declared, sf_cleared, saturated);
+    $display(
+        "tb_pm: %0d RS rows (%0d ending in a straddling word, %0d not RS decoded), %0d rows cut",
+        rows_done, rows_split, rows_r5, rows_cut);
     if (tick_with_block == 0 || tick_after_block == 0 || tick_with_rs == 0)
       fail("a tick placement was never reached");
     if (sd_declared == 0 || sd_cleared == 0 || sf_declared == 0 || sf_cleared == 0)
       fail("SD or SF was never declared and cleared");
     if (saturated == 0) fail("the saturating interval was not reached");
+    if (rows_split == 0 || rows_r5 == 0 || rows_cut == 0) fail("an RS row case was never reached");
     if (errors == 0) $display("PASS: tb_pm (seed %0d, %0d cycles)", seed, cycle);
     else $display("FAIL: tb_pm (seed %0d, %0d failed checks)", seed, errors);
     if (errors != 0) $fatal(1);

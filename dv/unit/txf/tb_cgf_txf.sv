@@ -58,6 +58,7 @@ module tb_cgf_txf;
   wire txf_par_slot;
   wire [6:0] txf_par_index;
   wire [511:0] enc_par_data;
+  wire enc_rst_n;
 
   always #1 clk = ~clk;
 
@@ -71,6 +72,11 @@ module tb_cgf_txf;
       .s_axis_tready    (s_axis_tready),
       .s_axis_tdata     (s_axis_tdata),
       .s_axis_tuser     (s_axis_tuser),
+      .rgn_slave        (1'b0),
+      .rgn_mfas         (8'd0),
+      .rgn_rs           (1'b0),
+      .cfg_fec_follow   (1'b0),
+      .txf_enc_rst_n    (enc_rst_n),
       .cfg_inj_rand_en  (cfg_inj_rand_en),
       .cfg_inj_rand_thr (cfg_inj_rand_thr),
       .cfg_inj_mask_en  (cfg_inj_mask_en),
@@ -102,7 +108,7 @@ module tb_cgf_txf;
 
   cgf_enc u_enc (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (enc_rst_n),
       .txf_info_valid(txf_info_valid),
       .txf_info_data (txf_info_data),
       .txf_info_index(txf_info_index),
