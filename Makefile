@@ -10,9 +10,25 @@ TEST_TARGETS :=
 LINT_TARGETS :=
 VLT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all ci lint test elab mutants clean
+# Verilator's C++ compiles go through ccache when it is installed. Paths are hashed relative to the
+# work tree, so a mutant copy below build/ reuses every object its one-line change leaves alone.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# Unit testbenches run for seconds and their builds dominate, so the generated C++ of those builds
+# is compiled without optimization (Verilator's slow-path code already is)
+VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
+
+.PHONY: all ci lint lint-term lint-regen test elab mutants clean
 all: ci
-ci: lint test elab mutants
+
+# Mutants start once the tests have passed, so that their copies find the unit builds in the cache
+ci: lint test elab
+	@$(MAKE) --no-print-directory mutants
 
 # Units whose share of the mutant table runs in CI
 MUTANT_UNITS := enc txf bch rxa syn buf itr csr pm rs rvt scr
@@ -21,8 +37,9 @@ include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
 # Shipped builds
 TERM_F := rtl/cgf_term.f
+REGEN_F := rtl/cgf_regen.f
 
-lint: $(LINT_TARGETS) lint-term
+lint: $(LINT_TARGETS) lint-term lint-regen
 	@echo "lint: passed"
 
 # The include files hold the whole set of shared constants and each module uses part of
@@ -31,9 +48,14 @@ lint-term:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(INC) $(VLT_WAIVERS) -f $(TERM_F) --top-module cgf_term_top
 	$(SLANG) -q $(INC) -f $(TERM_F) --top cgf_term_top
 
+lint-regen:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(INC) $(VLT_WAIVERS) -f $(REGEN_F) --top-module cgf_regen_top
+	$(SLANG) -q $(INC) -f $(REGEN_F) --top cgf_regen_top
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/term.log -p 'read_slang $(INC) -f $(TERM_F) --top cgf_term_top; script syn/elab_check.ys'
+	$(YOSYS) -q -l $(BUILD)/elab/regen.log -p 'read_slang $(INC) -f $(REGEN_F) --top cgf_regen_top; script syn/elab_check.ys'
 	@echo "elab: passed"
 
 mutants:

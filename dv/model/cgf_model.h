@@ -209,6 +209,44 @@ int cgf_rx_mode(const cgf_rx *rx);
 long cgf_rx_started(const cgf_rx *rx);
 int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status);
 
+/* Regenerator: aligned received line words in, transmit line words out */
+typedef struct cgf_regen cgf_regen;
+
+typedef struct {
+  int decoded;
+  int ais_words;
+  int tx_mode;
+  int announce;
+} cgf_regen_block;
+
+cgf_regen *cgf_regen_new(int reverting, int iterations);
+void cgf_regen_free(cgf_regen *regen);
+void cgf_regen_push(cgf_regen *regen, const uint8_t *line_word, int sync);
+int cgf_regen_pop(cgf_regen *regen, uint8_t *line_word);
+cgf_rx *cgf_regen_rx(cgf_regen *regen);
+void cgf_regen_follow(cgf_regen *regen, int on);
+int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead);
+int cgf_regen_block_status(const cgf_regen *regen, long block, cgf_regen_block *status);
+
+/* Transmitted stream check, the FEC mode of each block given with its words */
+typedef struct cgf_regen_check cgf_regen_check;
+
+typedef struct {
+  long sfec_blocks;
+  long sfec_bad;
+  long reserved_bad;
+  long rs_rows;
+  long rs_bad;
+  long zero_rows;
+  long zero_bad;
+} cgf_regen_check_counts;
+
+cgf_regen_check *cgf_regen_check_new(void);
+void cgf_regen_check_free(cgf_regen_check *check);
+void cgf_regen_check_push(cgf_regen_check *check, const uint8_t *line_word, int mode);
+int cgf_regen_check_pop(cgf_regen_check *check, uint8_t *info_word);
+void cgf_regen_check_counts_get(const cgf_regen_check *check, cgf_regen_check_counts *counts);
+
 /* Scrambler */
 void cgf_scramble_frame(uint8_t *frame_bytes);
 

@@ -3,7 +3,7 @@ MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD)/model
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -std=c99 -D_POSIX_C_SOURCE=200809L -Wall -Wextra -fPIC
-MODEL_SRCS := $(addprefix $(MODEL_DIR)/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c)
+MODEL_SRCS := $(addprefix $(MODEL_DIR)/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c cgf_regen.c)
 MODEL_HDRS := $(MODEL_DIR)/cgf_model.h
 
 # Threshold run: seeded blocks 0..N-1 on a BER grid of MODEL_STEP, bisected between grid points LOW and HIGH

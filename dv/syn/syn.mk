@@ -12,6 +12,7 @@ SYNTH_PNR_MEM_KB ?= 14000000
 SYNTH_RAMS := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v \
 	rtl/lib/asap7/cgf_asap7_sp.v rtl/lib/asap7/cgf_asap7_rf.v
 SYNTH_TERM_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_term.f)))
+SYNTH_REGEN_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_regen.f)))
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
@@ -50,22 +51,22 @@ ASAP7_RAM_INC := rtl/include/cgf_asap7_pick.vh
 $(SYNTH_OUT)/ramtest/Vtb_asap7_ram: $(ASAP7_RAM_SRC) $(ASAP7_RAM_INC)
 	@mkdir -p $(SYNTH_OUT)/ramtest
 	$(VERILATOR) --binary --timing --assert -j 2 --top-module tb_asap7_ram -Irtl/include -Mdir $(SYNTH_OUT)/ramtest \
-		-o Vtb_asap7_ram -CFLAGS -O1 $(ASAP7_RAM_SRC)
+		-o Vtb_asap7_ram $(VERILATOR_UNIT_OPT) $(ASAP7_RAM_SRC)
 
 test-asap7-ram: $(SYNTH_OUT)/ramtest/Vtb_asap7_ram
 	$< +verilator+seed+1
 
-.PHONY: synth synth-units test-asap7-ram
+.PHONY: synth synth-regen synth-units test-asap7-ram
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
 synth-%:
-	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,synth,$(SYNTH_MEM_KB))
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/lib/cgf_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,synth,$(SYNTH_MEM_KB))
 	$(call sta_run,cgf_$*,$(SYNTH_OUT)/$*)
 
 # Timing again on the last netlist, after a change to the SDC or syn/sta.tcl
 sta-%:
-	$(call sta_run,$(if $(filter term,$*),cgf_term_top,cgf_$*),$(SYNTH_OUT)/$*)
+	$(call sta_run,$(if $(filter term regen,$*),cgf_$*_top,cgf_$*),$(SYNTH_OUT)/$*)
 
 # The full design keeps its unit hierarchy, so each unit is mapped on its own
 synth:
@@ -73,6 +74,12 @@ synth:
 		SYNTH_HIERARCHICAL=1 synth,$(SYNTH_TERM_MEM_KB),timeout $(SYNTH_TERM_TIMEOUT))
 	$(call sta_run,cgf_term_top,$(SYNTH_OUT)/term)
 
+# The regenerator build, the same way
+synth-regen:
+	$(call orfs_run,cgf_regen_top,$(SYNTH_OUT)/regen,$(SYNTH_REGEN_FILES),rtl/include rtl/enc rtl/syn rtl/itr,\
+		SYNTH_HIERARCHICAL=1 synth,$(SYNTH_TERM_MEM_KB),timeout $(SYNTH_TERM_TIMEOUT))
+	$(call sta_run,cgf_regen_top,$(SYNTH_OUT)/regen)
+
 # Stock flow to a routed block at both corners
 pnr-%:
-	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,finish,$(SYNTH_PNR_MEM_KB))
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/lib/cgf_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,finish,$(SYNTH_PNR_MEM_KB))

@@ -1,0 +1,82 @@
+/* DPI wrappers of the model's regenerator path */
+#include "cgf_model.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static void vec_to_bytes(const svBitVecVal *vec, uint8_t *bytes) {
+  int k;
+  for (k = 0; k < CGF_WORD_BYTES; k++) bytes[k] = (uint8_t)(vec[15 - k / 4] >> (24 - 8 * (k % 4)));
+}
+
+static void bytes_to_vec(const uint8_t *bytes, svBitVecVal *vec) {
+  int k;
+  for (k = 0; k < 16; k++) vec[k] = 0;
+  for (k = 0; k < CGF_WORD_BYTES; k++) vec[15 - k / 4] |= (svBitVecVal)bytes[k] << (24 - 8 * (k % 4));
+}
+
+void *cgf_regen_dpi_new(int reverting, int iterations, int follow) {
+  cgf_regen *regen = cgf_regen_new(reverting, iterations);
+  cgf_regen_follow(regen, follow);
+  return regen;
+}
+
+void cgf_regen_dpi_free(void *regen) { cgf_regen_free((cgf_regen *)regen); }
+
+void cgf_regen_dpi_push(void *regen, const svBitVecVal *line, int sync) {
+  uint8_t word[CGF_WORD_BYTES];
+  vec_to_bytes(line, word);
+  cgf_regen_push((cgf_regen *)regen, word, sync);
+}
+
+int cgf_regen_dpi_pop(void *regen, svBitVecVal *line) {
+  uint8_t word[CGF_WORD_BYTES];
+  if (!cgf_regen_pop((cgf_regen *)regen, word)) return 0;
+  bytes_to_vec(word, line);
+  return 1;
+}
+
+int cgf_regen_dpi_request(void *regen, int block, int mode, int lead) {
+  return cgf_regen_tx_request((cgf_regen *)regen, block, mode, lead);
+}
+
+int cgf_regen_dpi_block(void *regen, int block, int *decoded, int *ais_words, int *tx_mode, int *rx_mode) {
+  cgf_regen_block status;
+  cgf_rx_block rx_status;
+  if (cgf_regen_block_status((cgf_regen *)regen, block, &status)) return -1;
+  if (cgf_rx_block_status(cgf_regen_rx((cgf_regen *)regen), block, &rx_status)) return -1;
+  *decoded = status.decoded;
+  *ais_words = status.ais_words;
+  *tx_mode = status.tx_mode;
+  *rx_mode = rx_status.mode;
+  return 0;
+}
+
+void *cgf_regen_dpi_check_new(void) { return cgf_regen_check_new(); }
+
+void cgf_regen_dpi_check_free(void *check) { cgf_regen_check_free((cgf_regen_check *)check); }
+
+void cgf_regen_dpi_check_push(void *check, const svBitVecVal *line, int mode) {
+  uint8_t word[CGF_WORD_BYTES];
+  vec_to_bytes(line, word);
+  cgf_regen_check_push((cgf_regen_check *)check, word, mode);
+}
+
+void cgf_regen_dpi_check_counts(void *check, int *sfec_blocks, int *sfec_bad, int *reserved_bad, int *rs_rows,
+                                int *rs_bad, int *zero_rows, int *zero_bad) {
+  cgf_regen_check_counts counts;
+  cgf_regen_check_counts_get((const cgf_regen_check *)check, &counts);
+  *sfec_blocks = (int)counts.sfec_blocks;
+  *sfec_bad = (int)counts.sfec_bad;
+  *reserved_bad = (int)counts.reserved_bad;
+  *rs_rows = (int)counts.rs_rows;
+  *rs_bad = (int)counts.rs_bad;
+  *zero_rows = (int)counts.zero_rows;
+  *zero_bad = (int)counts.zero_bad;
+}
+
+#ifdef __cplusplus
+}
+#endif

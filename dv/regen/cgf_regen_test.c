@@ -1,0 +1,197 @@
+/* Self-test of the model's regenerator path */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cgf_model.h"
+
+#define BLOCK_WORDS (CGF_BLK_FRAMES * CGF_FRAME_WORDS)
+
+static int failures;
+
+#define CHECK(cond, ...)                        \
+  do {                                          \
+    if (!(cond)) {                              \
+      failures++;                               \
+      if (failures < 20) {                      \
+        printf("  check failed: " __VA_ARGS__); \
+        printf("\n");                           \
+      }                                         \
+    }                                           \
+  } while (0)
+
+static uint64_t splitmix(uint64_t *state) {
+  uint64_t z = (*state += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  return z ^ (z >> 31);
+}
+
+typedef struct {
+  cgf_tx *far;
+  cgf_chan *chan;
+  uint64_t payload;
+  long slots;
+  uint8_t (*sent)[CGF_WORD_BYTES];
+  uint8_t (*clean)[CGF_WORD_BYTES];
+  long lines;
+  long capacity;
+} far_end;
+
+static void far_new(far_end *fe, uint64_t seed, long blocks) {
+  memset(fe, 0, sizeof(*fe));
+  fe->far = cgf_tx_new();
+  fe->chan = cgf_chan_new(seed, 0.0);
+  fe->payload = seed * 77;
+  fe->capacity = blocks * BLOCK_WORDS;
+  fe->sent = calloc(blocks * CGF_BLK_INFO_WORDS, CGF_WORD_BYTES);
+  fe->clean = calloc(fe->capacity, CGF_WORD_BYTES);
+  if (!fe->sent || !fe->clean) abort();
+}
+
+static void far_free(far_end *fe) {
+  cgf_tx_free(fe->far);
+  cgf_chan_free(fe->chan);
+  free(fe->sent);
+  free(fe->clean);
+}
+
+/* Next line word after the channel, with the clean word and the sent info words kept */
+static void far_line(far_end *fe, uint8_t *line) {
+  while (!cgf_tx_pop(fe->far, line)) {
+    uint8_t word[CGF_WORD_BYTES];
+    int k;
+    for (k = 0; k < CGF_WORD_BYTES; k += 8) {
+      uint64_t v = splitmix(&fe->payload);
+      memcpy(word + k, &v, 8);
+    }
+    cgf_tx_push(fe->far, word, fe->slots % CGF_FRAME_INFO_WORDS == 0);
+    if (fe->slots % CGF_FRAME_INFO_WORDS == 0) {
+      word[CGF_ANN_BYTE] = (uint8_t)cgf_tx_announce(fe->far);
+      memcpy(word, "\xf6\xf6\xf6\x28\x28\x28", CGF_FAS_BYTES);
+      word[CGF_MFAS_BYTE] = (uint8_t)(fe->slots / CGF_FRAME_INFO_WORDS);
+    }
+    if (fe->slots < fe->capacity / BLOCK_WORDS * CGF_BLK_INFO_WORDS) memcpy(fe->sent[fe->slots], word, CGF_WORD_BYTES);
+    fe->slots++;
+  }
+  if (fe->lines < fe->capacity) memcpy(fe->clean[fe->lines], line, CGF_WORD_BYTES);
+  fe->lines++;
+  cgf_chan_apply(fe->chan, line);
+}
+
+/* One run: far end through the channel into the regenerator, its output checked and compared. Errors
+   start at block first_check, so that every block compared decodes to the far end's words. A mode of -1
+   asks for no change, and a change asked for at the start switches at block 32. */
+static void run(const char *name, int far_mode, int tx_mode, int follow, long blocks, double ber, long first_check,
+                int expect_equal) {
+  far_end fe;
+  cgf_regen *regen = cgf_regen_new(CGF_RVT_ON, 7);
+  cgf_regen_check *check = cgf_regen_check_new();
+  cgf_regen_check_counts counts;
+  uint8_t line[CGF_WORD_BYTES];
+  uint8_t word[CGF_WORD_BYTES];
+  long in;
+  long out = 0;
+  long info = 0;
+  long differ = 0;
+  long info_differ = 0;
+
+  far_new(&fe, 11, blocks);
+  cgf_regen_follow(regen, follow);
+  if (far_mode >= 0) CHECK(cgf_tx_request(fe.far, far_mode, CGF_LEAD_MIN) == 0, "%s far end refused", name);
+  if (tx_mode >= 0) CHECK(cgf_regen_tx_request(regen, 0, tx_mode, CGF_LEAD_MIN) == 0, "%s request refused", name);
+
+  for (in = 0; in < blocks * BLOCK_WORDS; in++) {
+    if (in == first_check * BLOCK_WORDS) cgf_chan_set_pattern(fe.chan, 1, 11, ber);
+    far_line(&fe, line);
+    cgf_regen_push(regen, line, 1);
+    while (cgf_regen_pop(regen, line)) {
+      cgf_regen_block status;
+      long block = out / BLOCK_WORDS;
+      CHECK(cgf_regen_block_status(regen, block, &status) == 0, "%s block %ld has no status", name, block);
+      if (expect_equal && block >= first_check && memcmp(line, fe.clean[out], CGF_WORD_BYTES)) differ++;
+      cgf_regen_check_push(check, line, status.tx_mode);
+      out++;
+    }
+    while (cgf_regen_check_pop(check, word)) {
+      long block = info / CGF_BLK_INFO_WORDS;
+      if (block >= first_check) {
+        uint8_t want[CGF_WORD_BYTES];
+        memcpy(want, fe.sent[info], CGF_WORD_BYTES);
+        if (info % CGF_FRAME_INFO_WORDS == 0 && !follow) want[CGF_ANN_BYTE] = word[CGF_ANN_BYTE];
+        if (memcmp(want, word, CGF_WORD_BYTES)) {
+          int b = 0;
+          while (want[b] == word[b]) b++;
+          if (info_differ < 3) printf("  info word %ld differs at byte %d\n", info, b);
+          info_differ++;
+        }
+      }
+      info++;
+    }
+  }
+
+  cgf_regen_check_counts_get(check, &counts);
+  printf("%s: %ld line words out, %ld differ from the far end, %ld info words, %ld differ; super-FEC blocks %ld "
+         "(%ld bad), RS rows %ld (%ld bad codewords), zero FEC rows %ld (%ld bad)\n",
+         name, out, differ, info, info_differ, counts.sfec_blocks, counts.sfec_bad, counts.rs_rows, counts.rs_bad,
+         counts.zero_rows, counts.zero_bad);
+  CHECK(out >= (blocks - 1) * BLOCK_WORDS, "%s only %ld line words out", name, out);
+  CHECK(differ == 0 && info_differ == 0, "%s output differs from the far end", name);
+  CHECK(counts.sfec_bad == 0 && counts.rs_bad == 0 && counts.zero_bad == 0 && counts.reserved_bad == 0,
+        "%s transmitted stream does not decode clean", name);
+  CHECK(counts.sfec_blocks + counts.rs_rows > 0, "%s nothing checked", name);
+
+  cgf_regen_check_free(check);
+  cgf_regen_free(regen);
+  far_free(&fe);
+}
+
+/* The check must see a flipped bit in a super-FEC block and in a zero FEC area */
+static void tamper(void) {
+  far_end fe;
+  cgf_regen *regen = cgf_regen_new(CGF_RVT_ON, 7);
+  cgf_regen_check *check = cgf_regen_check_new();
+  cgf_regen_check_counts counts;
+  uint8_t line[CGF_WORD_BYTES];
+  long in;
+  long out = 0;
+
+  far_new(&fe, 12, 4);
+  for (in = 0; in < 4 * BLOCK_WORDS; in++) {
+    far_line(&fe, line);
+    cgf_regen_push(regen, line, 1);
+    while (cgf_regen_pop(regen, line)) {
+      /* FEC lane 0 of frame row 0, then info lane 100 of block 1 */
+      if (out == 59) line[60] ^= 0x10;
+      if (out == BLOCK_WORDS + 25) line[3] ^= 0x01;
+      cgf_regen_check_push(check, line, CGF_MODE_SFEC);
+      out++;
+    }
+  }
+  cgf_regen_check_counts_get(check, &counts);
+  printf("tamper: super-FEC blocks %ld (%ld bad), zero FEC rows %ld (%ld bad)\n", counts.sfec_blocks,
+         counts.sfec_bad, counts.zero_rows, counts.zero_bad);
+  CHECK(counts.sfec_bad == 1 && counts.zero_bad == 1, "tamper not seen by the check");
+  cgf_regen_check_free(check);
+  cgf_regen_free(regen);
+  far_free(&fe);
+}
+
+int main(void) {
+  cgf_init();
+
+  /* a super-FEC relay gives back exactly the far end's line words */
+  run("sf-sf", -1, -1, 0, 5, 3.76e-3, 0, 1);
+  run("sf-rs", -1, CGF_MODE_RS, 0, 35, 3.76e-3, 31, 0);
+  run("rs-sf", CGF_MODE_RS, -1, 0, 35, 5.0e-4, 33, 0);
+  run("rs-rs", CGF_MODE_RS, CGF_MODE_RS, 0, 35, 5.0e-4, 33, 0);
+  run("follow", CGF_MODE_RS, -1, 1, 35, 5.0e-4, 33, 1);
+  tamper();
+
+  if (failures) {
+    printf("cgf_regen_test: FAIL (%d checks)\n", failures);
+    return 1;
+  }
+  printf("cgf_regen_test: PASS\n");
+  return 0;
+}

@@ -1,0 +1,80 @@
+# Regenerator testbench against the model's regenerator path
+TEST_TARGETS += test-regen
+
+REGEN_DIR := dv/regen
+REGEN_OUT := $(BUILD)/regen
+REGEN_BIN := $(REGEN_OUT)/obj/Vtb_cgf_regen
+REGEN_DUT ?= -f rtl/cgf_regen.f
+REGEN_CHECKERS ?= $(wildcard dv/checkers/cgf_*_chk.sv)
+REGEN_TB := dv/top/cgf_top_pkg.sv $(REGEN_DIR)/tb_cgf_regen.sv
+REGEN_MODEL_C := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c cgf_regen.c)
+REGEN_C := $(REGEN_MODEL_C) dv/model/cgf_model_dpi.c dv/top/cgf_top_dpi.c dv/top/cgf_top_case.c \
+	dv/top/cgf_top_pm.c $(REGEN_DIR)/cgf_regen_dpi.c
+REGEN_SELFTEST := $(REGEN_OUT)/cgf_regen_test
+
+# Threshold of the model's seeded blocks and the RS error rate of test-top's rs-ber
+REGEN_BER ?= 3.76e-3
+REGEN_RS_BER ?= 2.0e-3
+REGEN_ERRORS := +ber=$(REGEN_BER) +rs_ber=$(REGEN_RS_BER) +ber_seed=1
+
+# The receive side switches to RS only on an announcement, so a far end that asks for RS in block 0 is
+# received in RS from block 33, and one that asks in block 1 from block 34. A transmit commit made in
+# block 0 switches the transmitter at block 33. Errors run over blocks 31 to 35, on both sides of the
+# switch. Every test with a switch simulates about 40 blocks, so conv-sf-rs also carries RS to RS in its
+# blocks 34 and 35 instead of a run of its own.
+REGEN_TESTS := conv-sf-sf conv-sf-rs conv-rs-sf mode-change lof-mid-block rst-alone preset-alone
+REGEN_ARGS_conv-sf-sf := +seed=1 +placement=spread $(REGEN_ERRORS) +ber_first=1 +blocks=3
+REGEN_ARGS_conv-sf-rs := +seed=2 +placement=short $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
+	+tx_commit=0,1,32 +far_commit=1,1 +expect_tx_rs=33 +expect_rx_rs=34
+REGEN_ARGS_conv-rs-sf := +seed=3 +placement=long $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
+	+far_commit=0,1 +expect_rx_rs=33
+# fec_follow high: the received change reaches the transmitter on its own block, and a commit of a
+# change back to super-FEC in block 0 is ignored
+REGEN_ARGS_mode-change := +seed=5 +placement=spread $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
+	+follow +far_commit=0,1 +tx_commit=0,0,40 +expect_tx_rs=33 +expect_rx_rs=33
+# Ten inverted FAS from frame 1 of block 2: out of frame at the fifth, loss of frame three frames later
+# (CGF_LOF_FRAMES is 3 in this testbench), back in frame and multiframe in block 3
+REGEN_ARGS_lof-mid-block := +seed=6 +placement=short $(REGEN_ERRORS) +ber_first=4 +blocks=4 +lof_block=2 \
+	+lof_frames=10
+# Each reset alone at receive line word 5,580, in block 2, with an access in the first cycle after it
+REGEN_ARGS_rst-alone := +seed=7 +placement=long $(REGEN_ERRORS) +ber_first=1 +blocks=2 +reset_word=5580
+REGEN_ARGS_preset-alone := +seed=8 +placement=random +place_seed=8 $(REGEN_ERRORS) +ber_first=1 +blocks=3 \
+	+preset_word=5580
+
+.PHONY: test-regen
+
+$(REGEN_BIN): $(REGEN_TB) $(REGEN_C) dv/model/cgf_model.h $(filter-out -f,$(REGEN_DUT)) \
+		$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh) $(REGEN_CHECKERS)
+	@mkdir -p $(REGEN_OUT)/obj
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model \
+	  --top-module tb_cgf_regen -Mdir $(REGEN_OUT)/obj -o Vtb_cgf_regen \
+	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/top" -MAKEFLAGS OPT_FAST=-O2 \
+	  $(REGEN_DUT) $(REGEN_CHECKERS) $(REGEN_TB) $(REGEN_C) \
+	  > $(REGEN_OUT)/build.log 2>&1 || (tail -40 $(REGEN_OUT)/build.log; exit 1)
+
+$(REGEN_SELFTEST): $(REGEN_MODEL_C) dv/model/cgf_model.h $(REGEN_DIR)/cgf_regen_test.c
+	@mkdir -p $(REGEN_OUT)
+	gcc -O2 -std=c99 -D_POSIX_C_SOURCE=200809L -Wall -Wextra -Idv/model -o $@ $(REGEN_MODEL_C) \
+	  $(REGEN_DIR)/cgf_regen_test.c -lm
+
+# Each test is its own target so make -j runs them side by side, all on one build. A failing test
+# fails test-regen after all have run.
+regen_seed = $(patsubst +seed=%,%,$(filter +seed=%,$(REGEN_ARGS_$(1))))
+REGEN_RUNS := $(addprefix regen-run-,$(REGEN_TESTS))
+
+regen-run-model: $(REGEN_SELFTEST)
+	@rm -f $(REGEN_OUT)/model.failed
+	@$(REGEN_SELFTEST) > $(REGEN_OUT)/model.log 2>&1 || touch $(REGEN_OUT)/model.failed
+	@cat $(REGEN_OUT)/model.log
+
+regen-run-%: $(REGEN_BIN)
+	@rm -f $(REGEN_OUT)/$*.failed
+	@$(REGEN_BIN) +test=$* $(REGEN_ARGS_$*) +verilator+rand+reset+2 +verilator+seed+$(call regen_seed,$*) \
+	  > $(REGEN_OUT)/$*.log 2>&1 || touch $(REGEN_OUT)/$*.failed
+	@grep -E '^(PASS|FAIL)|^$* ' $(REGEN_OUT)/$*.log | head -40
+
+test-regen: regen-run-model $(REGEN_RUNS)
+	@for t in model $(REGEN_TESTS); do [ -f $(REGEN_OUT)/$$t.failed ] && echo "test-regen: FAIL $$t"; done; \
+	  n=$$(ls $(REGEN_OUT)/*.failed 2>/dev/null | wc -l); \
+	  if [ "$$n" -ne 0 ]; then echo "test-regen: FAIL ($$n of $(words model $(REGEN_TESTS)) tests)"; exit 1; fi
+	@echo "test-regen: PASS ($(words model $(REGEN_TESTS)) tests)"
