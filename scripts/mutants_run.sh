@@ -9,6 +9,14 @@ out=${MUTANT_OUT:-build/mutants}
 rm -rf "$out"
 mkdir -p "$out"
 
+# One compiler cache for every copy, keyed on paths relative to this tree
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=${OBJCACHE-ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+fi
+
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local copy="$out/$id" log="$out/$id.log" cur rc result

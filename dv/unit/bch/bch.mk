@@ -12,7 +12,7 @@ BCH_TB := dv/checkers/cgf_bch_chk.sv $(BCH_DIR)/tb_bch.sv $(BCH_DIR)/bch_ref.c
 BCH_MODEL_SRC := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c \
 	cgf_model_dpi.c)
 BCH_VFLAGS := --binary --timing --assert -j 2 -Irtl/include \
-	--x-assign unique --x-initial unique --top-module tb_bch -CFLAGS -O2
+	--x-assign unique --x-initial unique --top-module tb_bch $(VERILATOR_UNIT_OPT)
 
 .PHONY: test-bch test-bch-small test-bch-full test-bch-xprop lint-bch
 

@@ -2,7 +2,7 @@
 TEST_TARGETS += test-csr
 LINT_TARGETS += lint-csr
 
-CSR_RTL := rtl/lib/cgf_rst_sync.v $(addprefix rtl/csr/,cgf_csr_rst.v cgf_csr.v)
+CSR_RTL := rtl/lib/cgf_rst_sync.v rtl/lib/cgf_sync.v $(addprefix rtl/csr/,cgf_csr_rst.v cgf_csr.v)
 CSR_LOOP_RTL := rtl/lib/cgf_ram_1r1w.v rtl/csr/cgf_csr_loop.v
 
 .PHONY: test-csr lint-csr
@@ -10,14 +10,14 @@ CSR_LOOP_RTL := rtl/lib/cgf_ram_1r1w.v rtl/csr/cgf_csr_loop.v
 $(BUILD)/csr/Vtb_cgf_csr: $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/csr/tb_cgf_csr.sv
 	@mkdir -p $(BUILD)/csr
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include \
-	  --top-module tb_cgf_csr -Mdir $(BUILD)/csr -o Vtb_cgf_csr \
+	  --top-module tb_cgf_csr -Mdir $(BUILD)/csr -o Vtb_cgf_csr $(VERILATOR_UNIT_OPT) \
 	  $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/csr/tb_cgf_csr.sv \
 	  > $(BUILD)/csr/build.log 2>&1 || (tail -40 $(BUILD)/csr/build.log; exit 1)
 
 $(BUILD)/csr_loop/Vtb_cgf_csr_loop: $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.sv
 	@mkdir -p $(BUILD)/csr_loop
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include \
-	  --top-module tb_cgf_csr_loop -Mdir $(BUILD)/csr_loop -o Vtb_cgf_csr_loop \
+	  --top-module tb_cgf_csr_loop -Mdir $(BUILD)/csr_loop -o Vtb_cgf_csr_loop $(VERILATOR_UNIT_OPT) \
 	  $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.sv \
 	  > $(BUILD)/csr_loop/build.log 2>&1 || (tail -40 $(BUILD)/csr_loop/build.log; exit 1)
 

@@ -11,7 +11,7 @@ test-enc:
 	@mkdir -p $(BUILD)/enc
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal $(ENC_INC) \
 	  --top-module tb_cgf_enc -Mdir $(BUILD)/enc -o Vtb_cgf_enc \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/enc" \
+	  -CFLAGS "-I$(CURDIR)/dv/unit/enc" $(VERILATOR_UNIT_OPT) \
 	  $(ENC_RTL) dv/checkers/cgf_enc_chk.sv dv/unit/enc/tb_cgf_enc.sv dv/unit/enc/cgf_enc_ref.c \
 	  > $(BUILD)/enc/build.log 2>&1 || (tail -40 $(BUILD)/enc/build.log; exit 1)
 	$(BUILD)/enc/Vtb_cgf_enc

@@ -10,7 +10,7 @@ MODE_TESTS := tx:31 rx:32 rx:33
 $(BUILD)/mode/Vtb_mode: $(MODE_RTL) dv/unit/mode/tb_mode.sv rtl/include/cgf_frame.vh
 	@mkdir -p $(BUILD)/mode
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include \
-	  --top-module tb_mode -Mdir $(BUILD)/mode -o Vtb_mode \
+	  --top-module tb_mode -Mdir $(BUILD)/mode -o Vtb_mode $(VERILATOR_UNIT_OPT) \
 	  $(MODE_RTL) dv/unit/mode/tb_mode.sv > $(BUILD)/mode/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/mode/build.log; exit 1)
 

@@ -16,7 +16,7 @@ $(RS_BUILD)/Vtb_rs: $(shell sed -n 's/^rtl/rtl/p' $(RS_RTL_F)) rtl/rs/cgf_rs_fun
 	@mkdir -p $(RS_BUILD)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Idv/model \
 	  -f $(RS_RTL_F) $(RS_TB) $(MODEL_DPI_SRCS) --top-module tb_rs \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model" --Mdir $(RS_BUILD) -o Vtb_rs
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VERILATOR_UNIT_OPT) --Mdir $(RS_BUILD) -o Vtb_rs
 
 # Random initial state for every register, so nothing can rely on initial values
 test-rs: $(RS_BUILD)/Vtb_rs

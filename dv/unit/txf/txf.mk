@@ -12,7 +12,7 @@ test-txf:
 	@mkdir -p $(BUILD)/txf
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Irtl/enc -Idv/model \
 	  --top-module tb_cgf_txf -Mdir $(BUILD)/txf -o Vtb_cgf_txf \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/enc -I$(CURDIR)/dv/model" \
+	  -CFLAGS "-I$(CURDIR)/dv/unit/enc -I$(CURDIR)/dv/model" $(VERILATOR_UNIT_OPT) \
 	  $(TXF_TB_RTL) dv/checkers/cgf_enc_chk.sv dv/checkers/cgf_txf_chk.sv \
 	  dv/unit/txf/tb_cgf_txf.sv dv/unit/enc/cgf_enc_ref.c dv/unit/txf/cgf_txf_ref.c $(TXF_MODEL_SRC) \
 	  > $(BUILD)/txf/build.log 2>&1 || (tail -40 $(BUILD)/txf/build.log; exit 1)
