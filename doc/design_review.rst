@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. A review of the reverting rules, with the same rules, found RV1 to RV4. Every finding below has a fix in the specification. The last column names the make target and run that covers it. An entry marked not yet written is a planned test, and an entry marked not built belongs to a unit that does not exist yet.
+The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. A review of the reverting rules, with the same rules, found RV1 to RV4. Every finding below has a fix in the specification. RG1 to RG3 come from a review of the regenerator with the same rules. The last column names the make target and run that covers it. An entry marked not yet written is a planned test, and an entry marked not built belongs to a unit that does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -112,5 +112,20 @@ The architecture was reviewed before design work by reviewers who had no part in
      - major
      - Adopted. Column passes 1 to 6 write the record of every column, an empty one included, so column pass k+1 reads only what column pass k wrote. The records are no longer cleared at row pass 1, and a cut block leaves nothing that a later pass reads.
      - test-model (records of every column and pass against the reference), test-rvt (records compared after every column pass)
+   * - RG1
+     - The link runs super-FEC with ``fec_follow`` high, and ``rx_line_data`` is all ones from MFAS 8 to MFAS 39 (a dead receiver input). The aligner flywheels, and after descrambling byte 13 of every frame reads 0x6B (0xFF XOR keystream byte 0x94), which announces RS with d = 43. Our receiver sees only MFAS 8 to 11 in frame, four frames, so it never votes. The transmitter sends all 32 frames with valid FAS and MFAS and passes 0x6B on, in the data frames and the AIS frames alike. The far end agrees 8 of 8 in blocks 1 to 4 and schedules RS at block 47. When the input returns we keep sending super-FEC with the received 0x3F, which never votes, so from block 47 on the far end RS-decodes super-FEC blocks. Nearly every codeword is uncorrectable, every word is flagged and the downstream span has no FEC left.
+     - critical
+     - Byte 13 of a word sent as AIS is 0xFF like the rest of the word, and a mode of 3 never votes. The far end then sees only the bytes of frames our receiver could vote on. The regenerator model changes the same way.
+     - test-regen ais-follow (not yet written: ``fec_follow`` high, all ones for four blocks, then the far end again, byte 13 of every AIS frame 0xFF and no vote in the stream on ``tx_line`` through block 50)
+   * - RG2
+     - The link runs RS, so every frame announces 0x7F (RS, d = 63). The regenerator is powered up, or both resets are applied, and its active modes return to super-FEC. The receiver takes only votes with d from 1 to 62, and ``FEC_CMD`` reaches only the transmitter, so nothing on our side brings the receive mode to RS. Every RS frame is decoded as super-FEC blocks whose parity stream holds RS parity, about 0.17 of the random component syndromes decode, and clean rows are miscorrected. With ``fec_follow`` low the transmitter re-encodes that output as valid super-FEC, so the far end sees no error. ``rst_n`` alone for 10 cycles in MFAS 249 of a change that switches at MFAS 0 does the same. The scheduled switch is dropped, even on a clean line the aligner is in multiframe again only from MFAS 252, and four frames of block 31 cannot agree. A far-end datapath reset during its own countdown fails the other way round, because the far end drops its change while our receiver keeps the schedule and switches alone.
+     - critical
+     - The vote also agrees on d = 63. Such a vote naming a mode other than the active receive mode schedules a switch at the next block, replacing any schedule, and one naming the active mode drops any schedule. In normal operation neither acts. Both cases then recover within two blocks, and with ``fec_follow`` high the transmitter follows.
+     - test-mode (joins after a far end already in RS, far-end resets and dropped changes), test-regen rs-join (not yet written: far end in RS from block 33, both resets at block 36, receive and transmit in RS two blocks after the aligner is in multiframe, every later block clean), test-top rst-countdown (not yet written: ``rst_n`` alone in MFAS 249 of the block with d = 1)
+   * - RG3
+     - The port table gives ``tx_line_valid`` exactly D_REGEN after every ``rx_line_valid`` cycle that the datapath took, and section "Regenerator delay" gives one transmitted word for every received word in every reset sequence. A word taken in cycle 1 after ``rst_n`` falls, while the ports still work, is due 5,827 cycles after the fall. The reset rules lose it with the other words in flight and keep ``tx_line_valid`` low until D_REGEN after the first word taken after the release, so a checker built from the port table fails on every datapath reset.
+     - minor
+     - Both texts give the exception. A word taken in cycle t leaves in cycle t + 5,826 unless cycle 2 after a ``rst_n`` fall comes after t and no later than t + 5,826, and then it is lost.
+     - test-regen rst-alone
 
 The first review also checked, and found to hold: the lane and bit arithmetic, the information-bit mapping with the 154 virtual zeros, the Horner accumulator algebra (checked numerically in GF(2^10)), the bank schedule of the bitmap tiles including the partial last tile row and column, the equivalence of the deferred undo with reverting at the end of the row pass, the 17-column parity update rate, three slots and three bitmaps, the 88-cycle half-pass, the RS decoder throughput, timing at 3.125 ns once pipelined, and the overhead (60,270 parity bits in a 65,536-bit FEC area). Its cost estimate is roughly 1.5 million cells, so the design is synthesized hierarchically. The three bitmaps need 384 fakeram7_64x256 macros, half filled, because each bank must deliver 1024 bits per access and holds only 32 tiles.

@@ -224,6 +224,50 @@ with ``make synth-<unit>``.
      - 18
      - +2,123 (18 levels)
 
+   * - ``cgf_rvt``
+     - 241,052
+     - 10,342
+     - 9
+     - +1,523
+     - ``itr_flip_group`` to the bounded flip map ``rvt_flip_map``
+     - 8
+     - +2,394 (11 levels)
+   * - ``cgf_rs``
+     - 391,134
+     - 32,043
+     - 0
+     - +533
+     - ``txf_info_index`` to the encoder data ``rs_enc_data`` in ``cgf_rs_enc``
+     - 35
+     - +1,322 (35 levels)
+   * - ``cgf_pm``
+     - 21,462
+     - 3,134
+     - 0
+     - +1,317
+     - ``rs_pm_ones`` to the interval bit count ``pm_close_bits_q``
+     - 22
+     - +1,833 (22 levels)
+   * - ``cgf_csr``
+     - 7,463
+     - 1,373
+     - 0
+     - -698
+     - ``u_both_sync`` output flop to the port ``csr_both_rst_n``
+     - 1
+     - +2,568 (11 levels)
+
+The ``cgf_rvt``, ``cgf_rs`` and ``cgf_pm`` rows were measured before the RS counting moved into
+``cgf_pm`` (``cgf_pm_rs``) and before ``cgf_buf_rs`` gained its count store, so they do not cover
+those changes. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
+both-resets net, which leaves the unit through ``csr_both_rst_n`` and drives the reset pins of
+every mode flop. With no buffering before placement the flop sees that whole load, and the
+output port check fails. The same load first slowed the reset chain inside ``cgf_csr_rst``,
+whose reset stage also fed the next stage (-704 ps from flop to flop). The two reset outputs
+now come from flops of their own that no data path reads. They hold the inverted level,
+because synthesis merged an identical copy back into the chain. Layout buffers the reset trees,
+and only a layout run can confirm the port path.
+
 In the first ``cgf_buf`` run one OR3 cell drove ``ce_in`` of all 128 macros of a bitmap
 (640 fF), and the path from ``buf_ro_col0_s4`` failed by 1,793 ps. Synthesis does not
 buffer nets into macro pins, and a buffered tree over 128 macros spread across the die
@@ -452,9 +496,8 @@ is part of ``make test-itr``.
 Not yet run
 -----------
 
-``make synth-itr`` and ``make synth-rs`` were started but stopped by the out-of-memory
-killer while other builds shared the machine (``cgf_itr`` after 34 minutes at 7.2 GB), so
-there are no figures for them. ``cgf_rvt``, ``cgf_pm`` and ``cgf_csr`` have not been
-synthesized. The full build (``make synth``) has not finished, so there is no figure for it
-here. No layout run (``make pnr-<unit>``) and no gate-level simulation with the macro models
-have been done.
+``make synth-itr`` has not finished. Two runs were stopped by the out-of-memory killer while
+other builds shared the machine (the last after 25 minutes at 5.9 GB, in its hierarchical
+form) and one by hand, so there is no mapped figure for ``cgf_itr``. The full build (``make synth``) and the regenerator
+(``make synth-regen``) have not been run, so there is no figure for them here. No layout run
+(``make pnr-<unit>``) and no gate-level simulation with the macro models have been done.

@@ -3,7 +3,7 @@ Interface
 
 This page gives everything that can be seen at the ports of the two tops and on the streams between units. Names of constants refer to the localparam include files in ``rtl/include`` (``cgf_gf.vh``, ``cgf_code.vh``, ``cgf_frame.vh``, ``cgf_sched.vh``). Bit 511 of a word is transmitted first, and byte 0 of a word is bits 511:504. A GF(2^10) element is a 10-bit vector in the polynomial basis of x^10+x^3+1, bit i being the coefficient of alpha^i. A syndrome word is 30 bits wide and holds {S5, S3, S1}, with S1 in bits 9:0.
 
-The terminal top ``cgf_term_top`` exists, with its APB4 register port. The regenerator top ``cgf_regen_top`` is not built yet.
+Both tops have the APB4 register port. The terminal top ``cgf_term_top`` has line and client ports, and the regenerator top ``cgf_regen_top`` has line ports only.
 
 Clock and resets
 ----------------
@@ -145,6 +145,39 @@ Client receive (AXI4-Stream without TREADY, terminal build)
 The line word that held the first lane is counted after alignment. The aligner rebuilds each frame word from the received word that holds its last bit and the one before. At bit offset 0 the two are the same word. At any other offset the reference is the received word that completes the aligned word holding the first lane, which is one received word after the one where that lane began.
 
 Every line word that arrives carries zero or one info word start. The output carries exactly one word for each start, so the output word count equals the input word count for every block and in every state.
+
+Regenerator top (``cgf_regen_top``)
+-----------------------------------
+
+The regenerator has the clock, resets, ``pm_tick``, line receive, APB4 and ``irq`` ports of the terminal top with the same rules, and the ports below in place of the transmit request and the client ports. Its parameter ``CGF_LOF_FRAMES`` (2568 by default) is passed to ``cgf_rxa``, as in the terminal top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tx_line_valid``
+     - out
+     - 1
+     - High exactly D_REGEN = 5,826 cycles after every ``rx_line_valid`` cycle that the datapath took, never otherwise. A word taken in cycle t is dropped when cycle 2 after a fall of ``rst_n`` (the first cycle the ports stop) is after t and no later than t + D_REGEN.
+   * - ``tx_line_data``
+     - out
+     - 512
+     - Framed, encoded, scrambled line word, with injected errors. Transmit line word k carries the lanes of aligned receive frame word k.
+   * - ``fec_follow``
+     - in
+     - 1
+     - Static. Low: the transmit FEC mode is set by ``FEC_CTRL`` and ``FEC_CMD``. High: it follows the receive mode block by block and byte 13 passes through.
+
+The corrected info words reach the framer at the request of the line slot that holds their first lane, and the framer takes frame word 0 with the MFAS of the receive frame at every readout frame start. The transmitted stream is the one the terminal build would send if its client supplied the corrected info words in slot order, with these differences:
+
+* an info word whose ``buf_out_oof`` is set is sent as all ones (ODU-AIS), with FAS, MFAS and the announcement written as usual;
+* with ``fec_follow`` high, byte 13 of info word 0 of each frame is the received byte, 0xFF in an AIS word, and each transmitted block has the mode that its words were received in;
+* a readout frame start at which the framer was not at frame word 0 of the same MFAS ends the transmitted frame early (a transmit slip), and the blocks up to the next transmit block start that follows it are sent as after a reset of the transmitter alone. Their super-FEC parity lanes carry zeros, their RS parity lanes carry RS parity, and the block at that block start has zeros in frame rows 0 to 17 in super-FEC mode.
+
+After ``rst_n`` the first transmitted word is frame word 0 of MFAS 0, D_REGEN cycles after the first receive word. ``LOOP_CTRL`` has no effect. ``STATUS.TX_UNDERRUN`` and ``TX_DISCARD`` watch the readout words that feed the framer, and in the regenerator either one moving is a design fault.
 
 Injector controls and datapath status
 -------------------------------------
@@ -445,6 +478,8 @@ Each ``INT_STATUS`` bit is set by its event and stays set until software writes 
 
 Note that ``STATUS.FLIP_OOB`` stays high until the next datapath reset, so bit 8 is set once per datapath reset. Every other source can set its bit again after software clears it.
 
+A level source sets its bit in the cycle after its status rises. For example, ``INT_STATUS.LOF`` is set in the cycle after ``sts_lof`` rises, and with ``INT_ENABLE.LOF`` set ``irq`` goes high one cycle later. LOF needs ``CGF_LOF_FRAMES`` frames out of frame in a row (2,568 by default), so a testbench can build ``cgf_term_top`` with a smaller value of that parameter to reach it in a short run.
+
 Loopbacks
 ~~~~~~~~~
 
@@ -571,7 +606,7 @@ The encoder computes the super-FEC parity of every block in both modes, and the 
 
 The receive block start is the ``rxa_info_valid`` cycle of info word 0 of a block (``rxa_info_index`` 0) at the aligner output, ``CGF_RXA_LAT`` cycles after the line word that holds it. The receiver reads byte 13 of each info word 0 of a frame (index 0, 239, 478 and so on to 1673) that has ``rxa_info_sync`` high, and votes when the word with index 1673 arrives. Bytes of frames that are out of frame or out of multiframe do not count. The vote agrees when at least 5 of the block's 8 bytes are equal, with bits 7:6 of 0 or 1 and bits 5:0 (d) from 1 to 63, and it is applied in the cycle after the word with index 1673. With d from 1 to 62 the switch is scheduled d receive block starts later and replaces any earlier schedule. With d = 63 and a mode other than the active receive mode, the switch is scheduled one receive block start later and replaces any earlier schedule. With d = 63 and the active mode, any schedule is dropped. At the scheduled block start the mode changes, and ``sts_fec_mode_rx`` shows it in the next cycle. When the cycle of the vote is also a receive block start, that block start acts first. A switch due there takes place and the block start does not count towards the new schedule. A d = 63 vote behaves like a d = 1 vote here, and it compares its mode with the mode set at that block start. ``cfg_fec_bypass`` is sampled at every receive block start, and the block that starts then is decoded with that bypass setting. The mode and bypass of a block apply to every one of its info words on ``m_axis``.
 
-In RS mode the words of a block leave at ``CGF_D_RX`` like in super-FEC mode, with the RS corrections of their frame rows XORed in. ``m_axis_tuser[1]`` is set for a word of an RS block when one of its lanes is in a frame row that is not RS decoded (frame rows 0 to 17 of the first RS block after super-FEC, a frame row with a lane out of frame or out of multiframe, or a word whose block record was lost) or holds an uncorrectable codeword. In bypass no correction is applied in either mode, and ``m_axis_tuser[1]`` and the counters are as without bypass. The counts of a frame row are added before the first word of that frame row leaves on ``m_axis``.
+In RS mode the words of a block leave at ``CGF_D_RX`` like in super-FEC mode, with the RS corrections of their frame rows XORed in. ``m_axis_tuser[1]`` is set for a word of an RS block when one of its lanes is in a frame row that is not RS decoded (frame rows 0 to 17 of the first RS block after super-FEC, a frame row with a lane out of frame or out of multiframe, or a word whose block record was lost) or holds an uncorrectable codeword. The lanes of a frame row whose record was lost get no correction, because a record is used only once after it was written. In bypass no correction is applied in either mode, and ``m_axis_tuser[1]`` and the counters are as without bypass. The counts of ``RS_CORR`` and ``RS_UNCORR`` for a frame row are added before the first word of that frame row leaves on ``m_axis``, and the monitoring counts after its last word (see "RS frame rows").
 
 The active modes and bypass sit in flops that are reset only when both resets are asserted together. Either reset alone keeps them. A datapath reset drops a pending request and a scheduled switch.
 
@@ -580,7 +615,7 @@ Monitoring (cgf_pm)
 
 ``cgf_pm`` counts what the decoders corrected and latches the counts of each PM interval, which ends at every ``pm_tick``. It sits on ``clk`` and is reset by the datapath reset. The register file reads the latched values and the SD and SF states, and drives the two thresholds.
 
-A super-FEC block is counted once its last code bit has been compared, 1,156 cycles after its info word 1911 leaves on ``m_axis``. We count a flip of a received 1 as a corrected one and a flip of a received 0 as a corrected zero, over every code bit of the block (information, row parity and column parity). Only decoded blocks are counted. A decoded block that stays uncorrectable or was cut is counted as decoded and as uncorrectable, and its flips count like any others, because they are applied to the output. In RS mode every RS-decoded frame row adds its corrected bits, split the same way, its corrected symbols and its corrected and uncorrectable codewords.
+A super-FEC block is counted once its last code bit has been compared, 1,156 cycles after its info word 1911 leaves on ``m_axis``. We count a flip of a received 1 as a corrected one and a flip of a received 0 as a corrected zero, over every code bit of the block (information, row parity and column parity). Only decoded blocks are counted. A decoded block that stays uncorrectable or was cut is counted as decoded and as uncorrectable, and its flips count like any others, because they are applied to the output. In RS mode every frame row of an RS block that arrived in frame adds its corrected bits, split the same way, its corrected symbols and its corrected and uncorrectable codewords, once the readout has passed the row (see "RS frame rows").
 
 .. list-table:: Ports towards the top and the register file
    :header-rows: 1
@@ -632,7 +667,7 @@ A super-FEC block is counted once its last code bit has been compared, 1,156 cyc
    * - ``pm_lat_rs_uncorr``
      - out
      - 32
-     - Uncorrectable RS codewords.
+     - Uncorrectable RS codewords, with 16 for each of frame rows 0 to 17 of the first RS block after super-FEC.
    * - ``pm_lat_rs_rows``
      - out
      - 32
@@ -651,12 +686,12 @@ Every latched counter saturates at 2^32 - 1 within an interval and starts again 
 Tick rule
 ~~~~~~~~~
 
-An event is the cycle in which a block result (``pm_blk_valid``, see "Buffer to monitoring") or an RS record (``rs_pm_valid``) reaches ``cgf_pm``. An event in the cycle of ``pm_tick`` belongs to the interval that the tick closes. The counters visible on ``pm_lat_*`` change in the cycle after the tick, and an event in that cycle is the first one of the new interval.
+An event is the cycle in which a block result (``pm_blk_valid``, see "Buffer to monitoring") or an RS frame row (``rs_pm_valid``, see "RS frame rows") reaches the counters. An event in the cycle of ``pm_tick`` belongs to the interval that the tick closes. The counters visible on ``pm_lat_*`` change in the cycle after the tick, and an event in that cycle is the first one of the new interval.
 
 SD and SF
 ~~~~~~~~~
 
-At every tick we estimate the pre-FEC BER of the interval as C / W, where C is the corrected ones plus zeros and W the received code bits: 1,039,214 for each decoded block and 32,640 for each RS-decoded frame row. To avoid a divider, an interval is over a threshold T when 2^32 x C >= T x W, computed exactly in 72 bits (C and W do not saturate at 32 bits for this purpose). An interval with no decoded block and no RS frame row changes nothing.
+At every tick we estimate the pre-FEC BER of the interval as C / W, where C is the corrected ones plus zeros and W the received code bits: 1,039,214 for each decoded block and 32,640 for each RS-decoded frame row. To avoid a divider, an interval is over a threshold T when 2^32 x C >= T x W, computed exactly in 72 bits (C and W do not saturate at 32 bits for this purpose). An interval with no decoded block and no RS-decoded frame row changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -671,12 +706,12 @@ At every tick we estimate the pre-FEC BER of the interval as C / W, where C is t
      - At the end of an interval over ``csr_pm_sf_thr``.
      - At the end of the third interval in a row that is not over it.
 
-For example, with SD at 1.0e-3 an interval of 100 decoded blocks (W = 103,921,400) declares SD when it has 103,922 or more corrected bits. A threshold of 0 declares on every interval with a decoded block or RS frame row.
+For example, with SD at 1.0e-3 an interval of 100 decoded blocks (W = 103,921,400) declares SD when it has 103,922 or more corrected bits. A threshold of 0 declares on every interval with a decoded block or RS-decoded frame row.
 
-RS inputs
-~~~~~~~~~
+RS frame rows
+~~~~~~~~~~~~~
 
-``cgf_rs`` is to give one record per RS-decoded frame row. The terminal top ties these inputs low for now, so RS mode adds nothing to the counters.
+In RS mode the buffer gives ``cgf_pm`` the RS correction mask of every word it reads out, next to the received word on ``buf_pm_info_data``, and the counts of each frame row's record with the word that holds the row's lane 238. Info word i holds lanes 4i to 4i+3 of its block, and lane n of the block is lane n mod 239 of frame row n div 239. The signals below come with ``buf_pm_info_valid`` and are taken only in its cycles.
 
 .. list-table::
    :header-rows: 1
@@ -684,15 +719,51 @@ RS inputs
    * - Signal
      - Width
      - Description
+   * - ``buf_pm_rs_mask``
+     - 512
+     - The RS corrections of the word, lane 0 in bits 511:384. They are the bits XORed into the word at the output, or that would be in bypass. Zero for a word of a super-FEC block, and zero in the lanes of a row whose record was not written since the readout last fetched it.
+   * - ``buf_pm_rs_split``
+     - 3
+     - Lanes of the word in its first frame row, 1 to 4. The other lanes are in the next row.
+   * - ``buf_pm_rs_start``
+     - 1
+     - The word does not continue the row that the previous word of a slot 0 to 2 ended in. The row sum starts again from this word.
+   * - ``buf_pm_rs_end``
+     - 1
+     - The word holds lane 238 of its first row (info words 59, 119, 179 and 238 of each frame). ``buf_pm_rs_split`` is 4 when this is low.
+   * - ``buf_pm_rs_row``
+     - 1
+     - With ``buf_pm_rs_end``, the first row is counted: its block is in RS mode and its record came with ``rs_rec_dec`` high. A record is taken once, by the first word that ends the row after the readout fetched it.
+   * - ``buf_pm_rs_row_dec``
+     - 1
+     - The row was RS decoded. Low only for frame rows 0 to 17 of the first RS block after super-FEC.
+   * - ``buf_pm_rs_symbols``, ``buf_pm_rs_corr``, ``buf_pm_rs_uncorr``
+     - 8, 5, 5
+     - ``rs_rec_symbols``, ``rs_rec_corr_cws`` and ``rs_rec_uncorr_cws`` of the row. For a row that was not RS decoded they are 0, 0 and 16.
+   * - ``buf_pm_rs_fec_ones``, ``buf_pm_rs_fec_zeros``
+     - 11, 11
+     - ``rs_rec_fec_ones`` and ``rs_rec_fec_zeros`` of the row, or 0 when it was not RS decoded.
+
+``cgf_pm`` counts per lane popcount(data & mask) as corrected ones and popcount(~data & mask) as corrected zeros. The lanes of a row are summed from the last word with ``buf_pm_rs_start`` or from the split word where the row begins, whichever is later, up to the word with ``buf_pm_rs_end``. Lanes after the split of that word start the next row. The event of a counted row is held for one cycle, exactly 5 cycles after the ``buf_pm_info_valid`` of its end word (4 cycles after that word's ``buf_out_valid``), in these hierarchical names inside ``cgf_pm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Description
    * - ``rs_pm_valid``
      - 1
-     - Record of one frame row, at most one per cycle.
+     - One counted frame row, at most one per cycle.
+   * - ``rs_pm_dec``
+     - 1
+     - ``buf_pm_rs_row_dec`` of the row. Only such a row adds to ``pm_lat_rs_rows`` and W and counts as an event for SD and SF.
    * - ``rs_pm_ones``
-     - 11
-     - Corrected bits that were received as 1.
+     - 16
+     - Corrected ones of the row's information lanes plus ``buf_pm_rs_fec_ones``.
    * - ``rs_pm_zeros``
-     - 11
-     - Corrected bits that were received as 0.
+     - 16
+     - Corrected zeros likewise.
    * - ``rs_pm_symbols``
      - 8
      - Corrected symbols, 0 to 128.
@@ -701,7 +772,9 @@ RS inputs
      - Codewords with 1 to 8 corrected symbols.
    * - ``rs_pm_uncorr``
      - 5
-     - Uncorrectable codewords.
+     - Uncorrectable codewords, 16 for a row that was not RS decoded.
+
+For example, a frame row whose codeword 3 has two symbol errors (two bits received as 1 in lane 17 and one bit received as 0 in lane 240) gives ``rs_pm_ones`` = 2, ``rs_pm_zeros`` = 1, ``rs_pm_symbols`` = 2 and ``rs_pm_corr`` = 1. The bit of lane 240 comes from the record and the two of lane 17 from the readout. A frame row that arrived out of frame gives no event, and neither does a row of a super-FEC block.
 
 Internal streams
 ----------------
@@ -1350,7 +1423,7 @@ Meeting on one resource
      - Does not occur inside the gearbox envelope, because the readout reaches a frame row about 5,700 cycles after its record is written and the next write of that record comes three blocks later. If it did, the fetch would return the old record and the record would stay marked fresh.
    * - A mode switch and a bypass change at one receive block start
      - Both apply to the block that starts there.
-   * - A PM tick in the cycle of a block result (``pm_blk_valid_q``) or an RS record (``rs_pm_valid``)
+   * - A PM tick in the cycle of a block result (``pm_blk_valid_q``) or an RS frame row (``rs_pm_valid``)
      - The event is counted in the interval that the tick closes. An event in the cycle after the tick opens the new interval.
    * - A column parity fetch and a readout fetch or a bitmap update of the same slot (outside the gearbox envelope only)
      - The readout fetch or the update goes ahead and the column parity count waits one cycle.

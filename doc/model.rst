@@ -25,6 +25,8 @@ Sources
      - Transmit and receive streams, scrambler, line channel, FEC mode changes and bypass
    * - ``cgf_rs.c``
      - RS(255,239) over GF(256), 16-way interleave of a frame row
+   * - ``cgf_regen.c``
+     - Regenerator path, and the check of a transmitted stream
    * - ``cgf_model_dpi.c``, ``cgf_model_dpi.h``, ``cgf_model_dpi.svh``
      - DPI wrappers and their SystemVerilog imports
    * - ``cgf_threshold.c``
@@ -127,6 +129,36 @@ The receive model takes the mode and the bypass setting of a block when the bloc
 In an RS block each frame row is RS decoded from its own 4080 bytes as the frame arrives, and the corrections of the information lanes are written into the stored words unless the block is in bypass. Frame rows 0 to 17 of an RS block whose previous block was super-FEC (or of block 0) are not decoded and count 16 uncorrectable codewords each. A codeword counts as corrected when the decoder fixed 1 to 8 symbols and as uncorrectable when it failed. The super-FEC decoder is not run on an RS block, whose result entry is all zero. Its words are queued at the same point as those of a super-FEC block, so the output order does not depend on the mode. A word of an RS block is flagged when one of its four lanes is in a frame row that was not decoded or holds an uncorrectable codeword. In a super-FEC block in bypass the decoder runs as usual and sets the flag, but its bitmap is not applied.
 
 For example, with a request for RS and L = 32 pushed during block 0, block 1 announces 0x60 (RS, d = 32), block 32 announces 0x41, and block 33 is the first RS block and announces 0x7F. Its info words 0 to 1075 are flagged and it counts 288 uncorrectable codewords before any channel error.
+
+Regenerator
+-----------
+
+The regenerator model (``cgf_regen_*``) takes the aligned received line words, each with a flag saying whether the aligner was in frame and in multiframe for it, and gives the line words that ``cgf_regen_top`` must transmit. Inside it a receive model decodes the stream as above. When a block's corrected words come out, the model picks for each word the corrected word, or the received word as it arrived if any frame row of the block up to frame row 47 (its last input word) came out of sync. A word with a lane out of sync is replaced by all ones (ODU-AIS). FAS and MFAS are then written into info word 0 of every frame, MFAS being the frame count from the first word, which equals the receive MFAS count while the stream never slips.
+
+The block is encoded with the model's product encoder and framed by the table of the interface page ("Mode control"), so its frame rows 0 to 17 carry the previous block's parity stream, zeros or RS parity. The first block after ``cgf_regen_new`` counts as the first block after a reset. The transmit mode follows one of two rules:
+
+* by default it changes only through ``cgf_regen_tx_request(regen, block, mode, lead)``, which the transmitter takes at the start of the given block and counts down as the terminal model does, and byte 13 is the transmitter's own announcement;
+* with ``cgf_regen_follow`` set, each block is sent in the mode it was received in and byte 13 keeps the received byte. An ODU-AIS word keeps 0xFF there, as the specification asks.
+
+The model works a block at a time, so the line words of block b come out once frame 3 of block b+1 has been pushed. Transmit slips, which need a receive frame that moves, are not modelled.
+
+``cgf_regen_check_*`` decodes a transmitted stream, given the transmit mode of each block with its words. A super-FEC block must have every row and column syndrome zero and its 5,266 reserved stream bits zero, every RS codeword of an RS frame row must decode with no correction, and the FEC lanes of frame rows 0 to 17 of a super-FEC block after an RS block, or of the first block, must be zero. It also returns the descrambled info words. The self-test ``dv/regen/cgf_regen_test.c`` runs in ``make test-regen`` and is described in the test plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Use
+   * - ``cgf_regen_new(reverting, iterations)``, ``cgf_regen_free``
+     - A regenerator that starts like one after both resets
+   * - ``cgf_regen_push(regen, line, sync)``, ``cgf_regen_pop(regen, line)``
+     - Received line word with its sync flag, expected transmit line word (1 when one was taken)
+   * - ``cgf_regen_follow(regen, on)``, ``cgf_regen_tx_request(regen, block, mode, lead)``
+     - Transmit mode rules above. A request returns 1 while another waits or counts down or while the mode follows the receiver, and -1 for a mode or lead out of range
+   * - ``cgf_regen_block_status(regen, block, status)``
+     - Whether a sent block was corrected, its ODU-AIS words, its transmit mode and byte 13 of its first frame
+   * - ``cgf_regen_check_new``, ``_push(check, line, mode)``, ``_pop(check, info)``, ``_counts_get``
+     - Stream check and its counts
 
 DPI API
 -------

@@ -86,7 +86,7 @@ Two tops share one core. ``cgf_term_top`` has the line ports and AXI4-Stream cli
      - built
    * - ``cgf_regen_top``
      - Regenerator top
-     - not built yet
+     - built
 
 The built units are simulated against the numbers on this page by their own tests and by the top-level testbench (``doc/test_plan.rst``). Reverting is always on in the RTL.
 
@@ -454,7 +454,7 @@ Block latency is measured from a block's last input word to its first output wor
    * - Encoder latency ``CGF_D_TX``
      - 8 cycles (requirement: at most 64)
    * - Regenerator delay D_REGEN
-     - D_RX + D_LINK + ``CGF_D_TX``, fixed when ``cgf_regen_top`` is built
+     - 5,826 cycles (D_RX + D_LINK + ``CGF_D_TX``, D_LINK = 2), for every line word
 
 The gearbox envelope is 255 words in every 374 cycles. Where the 119 empty cycles fall inside the period is chosen once per run (spread evenly, bunched or seeded random) and repeated in every period, and each word may move by at most J cycles from that pattern. A block is 2040 line words, exactly eight periods, so every block of a run starts at the same phase of the period and has the same span. The last input word is line word 3057 = 11 x 255 + 252, so the span is 11 x 374 = 4,114 cycles plus the time from one word to the word 252 places later. That time is at least 252 cycles (no gap in between) and at most 374 - 3 = 371 (all 119 gaps in between), which gives 4,366 to 4,485 cycles. Bunched gaps reach both ends depending on where the frame falls in the period, and evenly spread gaps give 4,483 or 4,484.
 
@@ -474,11 +474,11 @@ Transmit path
 Regenerator delay
 ~~~~~~~~~~~~~~~~~
 
-In the regenerator, transmit line word k leaves exactly D_REGEN cycles after receive line word k arrived. The transmit timing is slaved to the receive timing. Info word i leaves the readout D_RX after the line word holding its first lane, reaches the transmit side D_LINK cycles later (the fixed registering between the readout and the transmit framer in ``cgf_regen_top``), and is taken at the request of that same line slot. So
+In the regenerator, transmit line word k leaves exactly D_REGEN cycles after receive line word k arrived. The transmit gearbox request is ``rx_line_valid`` delayed by D_RX + D_LINK cycles, and the corrected info words reach ``cgf_txf`` through D_LINK = 2 registers. Info word i therefore arrives at the framer in the request cycle of the line slot that holds its first lane, and it leaves ``CGF_D_TX`` cycles later:
 
-   D_REGEN = CGF_D_RX + D_LINK + CGF_D_TX = 5,824 + D_LINK cycles.
+   D_REGEN = CGF_D_RX + D_LINK + CGF_D_TX = 5,816 + 2 + 8 = 5,826 cycles.
 
-Line words that carry no info word start follow the same delayed request pattern. The number is fixed when the regenerator top is built.
+Every received line word gives exactly one transmitted line word, whether or not it carries an info word start, in every alignment state and FEC mode. The only exception is a datapath reset, which drops the words in flight (section "Regenerator"). At a bit offset, receive line word k is the received word that completes aligned frame word k, as for D_RX. The section "Regenerator" gives the rest of the regenerator's behavior.
 
 RS mode
 -------
@@ -607,6 +607,56 @@ Decoder bypass
 
 Bypass is a receive control and is not announced. The receiver takes it at its next block start (info word 0 of a block at the aligner output), and it then applies to that whole block. In bypass no correction is applied in either mode and the words still leave at D_RX. Detection goes on, so ``m_axis_tuser[1]`` still reports the decoder's verdict and the counters count what the decoder found.
 
+Regenerator
+-----------
+
+``cgf_regen_top`` receives, corrects and re-encodes in one cut-through path. It holds the same core as the terminal build, but the corrected words of the readout go to ``cgf_txf`` instead of ``m_axis``, and the transmit gearbox request comes from the receive side (section "Regenerator delay"). There are no client ports.
+
+Transmit frame phase
+~~~~~~~~~~~~~~~~~~~~
+
+The framer counts frame words and MFAS as in the terminal build, but it follows the readout. Every readout word that is info word 0 of a frame brings along the MFAS count that ``cgf_rxa`` gave its frame, and in its request cycle the framer takes frame word 0 with that MFAS. Normally its own count already agrees and nothing changes. After a reset both sides start at frame word 0 of MFAS 0 with the first line word, so they agree until the receiver re-frames.
+
+When the counts disagree (a frame slip or an MFAS jump on receive) we have a transmit slip. The frame in progress ends early and the new frame starts at that line word, so the far end sees the same slip that we saw. The transmit block in progress is cut. ``cgf_enc`` is held in reset from the slip until the next transmit block start after the slip's own request cycle, and the blocks in between are sent with zeros in the FEC lanes of their super-FEC frame rows. The block at that block start is treated as the first block after a reset, so its frame rows 0 to 17 carry zeros in super-FEC mode and RS parity in RS mode. RS parity is computed per frame row, so it stays correct apart from the one frame row that the slip cuts short.
+
+Overhead
+~~~~~~~~
+
+Lane 0 of every frame row leaves as it was received, after correction, except for the bytes of frame row 0 below. The FEC area is always computed afresh.
+
+.. list-table:: Bytes the transmitter owns
+   :header-rows: 1
+
+   * - Bytes of frame row 0
+     - Content
+   * - 0 to 5
+     - FAS
+   * - 6
+     - MFAS, the receive MFAS count of the frame
+   * - 13
+     - Mode announcement of the transmitter, or the received byte when ``fec_follow`` is high (0xFF in an AIS word)
+
+The other OTU overhead bytes (7 to 12) and the ODU and OPU overhead pass through. A block that stays uncorrectable is sent with its residual errors and a valid code, so the far end cannot see them. They are counted by ``cgf_pm`` as in the terminal build.
+
+Out of frame and loss of frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every info word with a lane that arrived out of frame or out of multiframe (``buf_out_oof``, which is ``rxa_info_sync`` low) is replaced by all ones before framing, which is ODU-AIS. The transmitter writes FAS, MFAS and the announcement into it as usual and encodes it in the transmit mode. With ``fec_follow`` high the announcement byte of such a frame stays 0xFF, whatever was received. Its mode field is the reserved value 3, which never wins a vote, so AIS cannot make the far end switch. Note that an all-ones line reads as an ordinary byte after descrambling (0x6B, an RS announcement), so passing the received byte on would be unsafe. We send AIS from the first word out of frame, through OOF and LOF alike, and the OTU overhead bytes 7 to 12 carry ones too. Words whose lanes all arrived in frame and in multiframe carry data again.
+
+``cgf_rxa`` keeps counting frame words and MFAS while it hunts, so the transmit frame does not move during OOF or LOF, and the far end stays in frame on a valid code that carries AIS. When the receiver finds the frame again at the same position, data simply resumes. When it finds the frame elsewhere, the first readout frame start of the new position causes a transmit slip as above. Either way the data resumes with the first word that arrived in frame and in multiframe, which is at least two frames after the new FAS is found, and D_REGEN does not move.
+
+FEC modes
+~~~~~~~~~
+
+The receive and transmit modes are set apart. The receiver takes its mode from the in-band announcement exactly as in the terminal build, and the mode of each block travels with the block's words through the buffer, so every block is corrected in its own received mode whatever the transmitter does. The transmit mode is set by ``FEC_CTRL`` and ``FEC_CMD`` as in the terminal build, with its own announcement, lead and switch block. Super-FEC to super-FEC, super-FEC to RS, RS to super-FEC and RS to RS are therefore all a matter of the transmit mode, and a received mode change under traffic does not disturb the transmit side.
+
+With ``fec_follow`` high the transmit mode follows the receive mode instead. At every transmit block start the framer takes the received mode of that same block, and byte 13 of every frame leaves as received after correction. A received announcement thus travels with its block, and the far end switches on the same block as we do. Commits are ignored while ``fec_follow`` is high and ``sts_fec_pending`` stays low. ``fec_follow`` must only change while ``rst_n`` is low.
+
+Resets and loopbacks
+~~~~~~~~~~~~~~~~~~~~
+
+A datapath reset stops both line ports from cycle 2 after ``rst_n`` falls, as in the terminal build. The words in flight are lost, so a receive word taken in cycle t is never sent when that cycle 2 falls after t and no later than t + D_REGEN. ``tx_line_valid`` stays low until D_REGEN cycles after the first receive word taken after the release (cycle 3 after ``rst_n`` rises), and from then on every received word gives a transmitted one. The first frames carry AIS until the aligner is in frame and in multiframe. A register reset alone does not touch the traffic. The registers take their reset values from cycle 5 after ``presetn`` rises, so the injector stops, and the active modes hold. ``LOOP_CTRL`` has no effect in the regenerator.
+
 Monitoring
 ----------
 
@@ -626,7 +676,12 @@ Only decoded blocks are counted. A block that stays uncorrectable, or whose deco
 
 The BER estimate is the corrected bits of the interval over its received code bits, 1,039,214 for each decoded block. We do not divide. Each event adds the threshold times its code bits to a 72-bit budget, and the interval is over the threshold when 2^32 times the corrected bits reaches the budget. SD and SF are declared by one interval over their threshold and cleared by three in a row below it, so a BER that hovers around a threshold does not make the state chatter. The counters, the tick rule and the exact SD and SF rules are in the interface page (section "Monitoring").
 
-In RS mode each RS-decoded frame row is to add its corrected bits, symbols and codewords, with 32,640 code bits for the estimate. ``cgf_pm`` has the inputs, but the terminal top ties them off until the RS records are wired to it, so RS mode adds nothing to the counters yet.
+RS mode counts
+~~~~~~~~~~~~~~
+
+In RS mode we count per frame row, and a row is counted once the readout has passed its last lane. Its corrections come from two places. The FEC lanes (239 to 254) are never read out, so ``cgf_rs`` splits their corrected bits into ones and zeros itself and puts the two counts in the row's record, next to its corrected symbols and its corrected and uncorrectable codewords. The information lanes are counted at the readout, where ``cgf_buf_rs`` builds the RS correction mask of each word and the received word is at hand, exactly as for the super-FEC info bits. ``cgf_pm`` sums the corrected ones and zeros of the row's lanes from the word that holds its lane 0 to the word that holds its lane 238, adds the record's counts and takes the row as one event. For example, frame row 1 of a frame starts at lane 3 of info word 59 and ends at lanes 0 and 1 of info word 119, so the last lane of word 59 counts for row 1 and its other three lanes for row 0.
+
+Every frame row of an RS block whose 255 lanes arrived in frame and in multiframe is counted. An RS-decoded row adds 32,640 code bits to the BER estimate and one to the row count. An uncorrectable codeword gets no correction and adds no corrected bits, so in every codeword that decodes the corrected ones and zeros are exactly its bit errors on the line, split by received value, unless the decoder miscorrected. Frame rows 0 to 17 of the first RS block after super-FEC are not RS decoded. Each of them adds 16 uncorrectable codewords (288 for the block, as ``sts_rs_uncorrectable`` counts them) and nothing else, and its FEC area is counted as column parity of the last super-FEC block. Bypass does not change the counts, even though the corrections are not applied.
 
 Registers, interrupts and loopbacks
 -----------------------------------

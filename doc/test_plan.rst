@@ -282,6 +282,10 @@ The scheduler is tested alone. The handoffs carry syndromes of error patterns wo
      - A column pass group with three undos and three new flips in all 16 columns (96 events) from ``cgf_rvt``
      - ``test-itr``
      - not built
+   * - Reduced build
+     - ``cgf_itr`` at ``CGF_SMALL`` (16 by 16 array, four lanes) on 135 blocks with random errors, undo and veto plans, against the testbench's whole-pass reference decode and the syndrome invariant at every half-pass boundary
+     - ``test-itr-small``
+     - passing
 
 cgf_rvt
 ~~~~~~~
@@ -343,6 +347,14 @@ cgf_buf
    * - resync
      - A frame slip that starts the next block 60 line words early: output still exact and the checker's bank assertions hold
      - ``test-buf``
+     - passing
+   * - bitmap-store
+     - Two cycles after the first word of a decoded block leaves, every bit of its slot's bitmap banks equals the testbench bitmap at the tile layout of the interface page (tile (I,J) in bank (I+J) mod ``CGF_NTILE`` at word I), at least two blocks a run
+     - ``test-buf``, ``test-buf-small``
+     - passing
+   * - Reduced build
+     - The same testbench at ``CGF_SMALL`` (seed 6, random placement, frame slip). Only data bit 511 of info word 0 of a block can take a flip, and every other word must leave unchanged. Every other block ends with that bit flipped, and the run needs at least two flipped words. The elaborated netlist has no latch or loop.
+     - ``test-buf-small``
      - passing
 
 cgf_rs
@@ -525,7 +537,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``test-top``
      - passing
    * - Registers in every top test
-     - The tests' controls are written over APB, starting while the datapath is still in reset. At the end of each run ``STATUS``, ``INJ_COUNT``, ``TX_DISCARD``, ``RS_CORR``, ``RS_UNCORR`` and the eight ``PM_*`` registers are read and compared with the signals behind them, and ``INT_STATUS`` with an independent count of the events of the interrupt table, with ``irq`` following it. The sources seen so far: OOF and OOM (``lof-mid-block``, ``reset-first-cycle``), UNCORR (``dead-pattern``, ``ber-above``), TX_UNDERRUN (``burst-underrun``, ``client-loop``), and the ones of the mode and counter tests.
+     - The tests' controls are written over APB, starting while the datapath is still in reset. At the end of each run ``STATUS``, ``INJ_COUNT``, ``TX_DISCARD``, ``RS_CORR``, ``RS_UNCORR`` and the eight ``PM_*`` registers are read and compared with the signals behind them, and ``INT_STATUS`` with an independent count of the events of the interrupt table, with ``irq`` following it. The sources seen so far: OOF and OOM (``lof-mid-block``, ``reset-first-cycle``), LOF (``lof``), UNCORR (``dead-pattern``, ``ber-above``), TX_UNDERRUN (``burst-underrun``, ``client-loop``), and the ones of the mode and counter tests.
      - ``test-top``
      - passing
    * - preset-alone
@@ -569,9 +581,25 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``test-top``
      - passing
    * - corrected-bits
-     - The corrected-bit counters equal the injected error count on every block that decodes, ones and zeros separately, at the threshold BER 3.76e-3 with the injector on top of the channel errors: random mode on about one line word in 64 (``pm-random``) and a 16-bit mask on line word 59 of MFAS 17, across info lanes of block 2 and column parity of block 1 (``pm-mask``). The testbench sorts every line error (channel and its own model of the injector) into the code bits of its block by the received value after descrambling. Each block result must also equal the model's ones, zeros and flag, every block from 1 on must have one, and the latched counters of the PM ticks plus the open interval must add up to the block results. ``sts_inj_count`` must equal the injector model.
+     - The corrected-bit counters equal the injected error count on every block that decodes, ones and zeros separately, at the threshold BER 3.76e-3 with the injector on top of the channel errors: random mode on about one line word in 64 (``pm-random``) and a 16-bit mask on line word 59 of MFAS 17, across info lanes of block 2 and column parity of block 1 (``pm-mask``). The testbench sorts every line error (channel and its own model of the injector) into the code bits of its block by the received value after descrambling. Each block result must also equal the model's ones, zeros and flag, every block from 1 on must have one, and the latched counters of the PM ticks plus the open interval must add up to the block results. ``sts_inj_count`` must equal the injector model. At every PM tick the eight latched counters must equal the sums of the events that reached ``cgf_pm`` in the interval (an event in the tick's own cycle closes it), and ``pm_sd`` and ``pm_sf`` must equal a reference fed with the model's corrected bits and 1,039,214 or 32,640 code bits per event.
      - ``test-top``
      - passing
+   * - corrected-bits-rs
+     - The same counters in RS mode, switched at block 33, at the RS test BER 2.0e-3 on blocks 33 to 36, with the injector in random mode (``pm-rs-random``) and with a 32-bit mask on line word 59 of MFAS 17 (``pm-rs-mask``), which in the second multiframe lands in frame row 4 of block 34 across three info lanes and FEC lane 0. Each RS event at ``cgf_pm`` is taken for the next frame row of an RS block and compared with the model's decode of that row: corrected ones and zeros, corrected symbols, corrected and uncorrectable codewords. The corrected bits of a codeword with at most 8 byte errors must be exactly its injected errors, split by received value, and above 8 the model's corrections stand in. Frame rows 0 to 17 of block 33 must give 16 uncorrectable codewords and nothing else, and every frame row of the RS blocks up to the last one must have its event. With the injector running past the last block, ``sts_rs_corrected`` and ``sts_rs_uncorrectable`` are only bounded by the model's counts at the end.
+     - ``test-top``
+     - passing. Every RS-decoded frame row equal to its injected errors, 206 rows in blocks 33 to 39 (``pm-rs-random``) and 174 in blocks 33 to 38 (``pm-rs-mask``). Each run had 42 codewords above 8 byte errors, all found uncorrectable, and 18 rows not RS decoded.
+   * - sd-sf-rs
+     - In ``pm-rs-random`` (PM tick every 1,500 cycles, ``SF_THR`` lowered to 1.5e-3) SD and SF must both be declared in the errored RS blocks and both cleared after them, at the intervals the reference gives
+     - ``test-top``
+     - passing (84 intervals compared, SD and SF each declared once and cleared once)
+   * - lof
+     - FAS errored from frame 1 of block 2 until LOF is declared. Once out of frame, every ``INT_STATUS`` bit is cleared and only LOF enabled. ``irq`` must stay low until LOF, rise within 12 cycles of it with ``STATUS`` showing OOF and LOF and ``INT_STATUS.LOF`` set, and stay low once that bit is written with 1, through the return to frame and the end of LOF. LOF must be declared at the ``CGF_LOF_FRAMES``-th frame word 0 out of frame and cleared at the ``CGF_LOF_FRAMES``-th in frame, counted from the line words. The blocks up to the one after the first good FAS pass raw and flagged, the later ones decode bit-exact, and ``INT_STATUS`` at the end is compared with the event model, which applies the writes of 1.
+     - ``test-top-lof`` (``CGF_LOF_FRAMES`` = 24, own build), ``top-lof-full`` (2568, default build, outside CI)
+     - passing. LOF declared after exactly ``CGF_LOF_FRAMES`` frames out of frame and cleared after as many in frame, with 24 (``test-top-lof``) and with the default 2568 (``top-lof-full``, 648 blocks, 323 of them flagged, 20 CPU minutes). ``irq`` rose 2 cycles after LOF in both.
+   * - power-up-43
+     - Power-up from random flop state with seed 43, which once made ``cgf_enc_chk`` (``a_start_is_zero``) fire at the first clock edge. The checkers are enabled by the datapath reset, which ``cgf_csr`` asserts three edges after ``rst_n`` falls, so they see random state until then. No checker may fire, and two blocks must be clean.
+     - ``test-top``
+     - passing. Seeds 1 to 90 were also run to cycle 20 with no checker firing.
    * - Threshold run
      - 2,000 seeded blocks at 3.76e-3 at a seeded random placement, with ``cgf_rvt`` and the model's default reverting rules: no residual error, output and info-bit flip count equal to the model's, block latency identical on every block. Measured: 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block.
      - ``top-2000`` (outside CI)
@@ -579,8 +607,14 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
 
 An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run with ``cgf_rvt`` in the top and reverting on, and took 64 minutes on a loaded machine.
 
-Units not built yet
--------------------
+Regenerator top
+---------------
+
+A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``), which decodes the received stream as the receive model does and frames and encodes the corrected words again. The testbench tracks the aligner by the rules of the interface page (hunt, presync, sync, five errored FAS, multiframe from two MFAS in a row, ``CGF_LOF_FRAMES``) and tells the model which received words arrived in frame and in multiframe, so the model sends the others as ODU-AIS. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried: every super-FEC block must be a product codeword with zero reserved bits, every RS codeword of an RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset or after an RS block must be zero. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
+
+Every test below passes, with every transmitted word leaving exactly 5,826 cycles after its received word. ``make test-regen`` (``-j 2``, on a loaded machine) took 22 CPU minutes, of which the runs are about 5 (13 to 81 CPU seconds each) and the rest is the Verilator build. That is far above the share of the CI budget meant for it.
+
+Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3 in super-FEC blocks and at 2.0e-3 in RS blocks. A far end that asks for RS in block 0 is received in RS from block 33, and a transmit commit made in block 0 switches the transmitter at block 33, so the tests with a switch run 35 blocks and put errors on blocks 31 to 35. Each of them simulates about 40 blocks, so RS to RS has no run of its own and is carried by blocks 34 and 35 of ``conv-sf-rs`` and by ``mode-change``.
 
 .. list-table::
    :header-rows: 1
@@ -590,14 +624,40 @@ Units not built yet
      - Checks
      - Target
      - Status
-   * - RS counters
-     - Corrected bits, symbols and codewords of RS frame rows counted by ``cgf_pm`` against the model (``rs-ber``). ``cgf_pm`` has the inputs, but the top ties them off.
-     - ``test-top``
-     - not built
-   * - Regenerator
-     - Transmit line word k exactly D_REGEN after receive line word k, mode conversion in both directions, overhead passed through
+   * - Model self-test
+     - Super-FEC relay at 3.76e-3 gives back exactly the far end's line words, and so does a relay with ``fec_follow`` across a change to RS. Super-FEC to RS, RS to super-FEC and RS to RS: every info word equals the far end's, and the stream decodes clean. A flipped info bit and a flipped bit in a zero FEC area are both seen by the stream check.
+     - ``test-regen`` (``model``)
+     - passing
+   * - conv-sf-sf
+     - Super-FEC in and out, blocks 1 to 3 at 3.76e-3: every line word equal to the model, D_REGEN on every word
      - ``test-regen``
-     - not built
+     - passing
+   * - conv-sf-rs
+     - A transmit commit to RS (L = 32) in block 0 switches the transmitter at block 33, and the far end asks for RS in block 1, so block 33 goes super-FEC to RS and blocks 34 and 35 go RS to RS. Errors at 3.76e-3 in blocks 31 to 33 and 2.0e-3 in blocks 34 and 35.
+     - ``test-regen``
+     - passing
+   * - conv-rs-sf
+     - The far end switches to RS at block 33 and the transmitter stays super-FEC, errors at 3.76e-3 before and 2.0e-3 after the switch
+     - ``test-regen``
+     - passing
+   * - mode-change
+     - ``fec_follow`` high, the far end announces RS from block 1 and switches at block 33: the announcement passes through in byte 13, the transmitter switches on block 33 with the receiver, errors on both sides of the switch. A commit made in block 0 is ignored.
+     - ``test-regen``
+     - passing
+   * - lof-mid-block
+     - Ten inverted FAS from frame 1 of block 2: out of frame at the fifth, LOF three frames later, back in frame at the first good FAS and in multiframe one frame after sync. The words in between go out as ODU-AIS, blocks 2 and 3 are sent undecoded, block 4 at 3.76e-3 is corrected, D_REGEN on every word and ``INT_STATUS.LOF`` set.
+     - ``test-regen``
+     - passing
+   * - rst-alone
+     - ``rst_n`` alone at receive word 5,580. The words due in the two cycles after the fall still leave, the port is quiet from then until D_REGEN after the first word taken after release, and the run after release (far end restarted at MFAS 0) is bit-exact. ``SCRATCH`` read from the first cycle after release keeps its value.
+     - ``test-regen``
+     - passing
+   * - preset-alone
+     - ``presetn`` alone at receive word 5,580: traffic untouched and bit-exact, ``SCRATCH`` back at 0 and ``ID`` read from the first cycle after release
+     - ``test-regen``
+     - passing
+
+The regenerator tests keep the received frame where it was. A transmit slip (the receiver finding the frame at another position, after a loss of frame or after a reset with the far end running on) is neither modelled nor tested, and neither are a bit offset, gearbox jitter or errored announcement bytes on the regenerator. The model picks the corrected or the received words of a block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the tests keep errors out of the blocks next to a loss of frame, so that reading is not checked either.
 
 Cover points
 ------------
@@ -613,7 +673,7 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - Hit by
    * - C1
      - Aligner in hunt, presync, sync, OOF, LOF and OOM
-     - test-rxa, test-top lof-mid-block
+     - test-rxa, test-top lof-mid-block, test-top-lof
    * - C2
      - Solver success with v = 0 to 3, each failure reason
      - test-bch, test-top ber-above
@@ -685,7 +745,7 @@ Make targets
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each against its test. The plan is 30. The 22 drawn so far cover the seven built units (three or four each), and the other eight are kept for the units not built yet.
      - CI, a unit's share from the landing where its tests first pass
      - passing (22 of 22 killed)
-   * - ``threshold``, ``bound-check``, ``top-2000``
+   * - ``threshold``, ``bound-check``, ``top-2000``, ``top-lof-full``
      - The threshold and bound runs above
      - outside CI
      - see the rows above

@@ -3,6 +3,7 @@
 Cagayan-FEC is a 100G OTU4 line-side framer with a hard-decision super-FEC. The code is a true product code of t=3 binary BCH rows and columns over GF(2^10), decoded in the syndrome domain with seven row and column iterations and dynamic reverting. G.709 RS(255,239) is kept as a second FEC mode, and the two ends of a link change mode on the same block through an in-band announcement. Every received info word leaves the decoder a fixed number of cycles after it arrived, whatever the errors, the mode or the alignment state, so the latency is fixed by construction. The RTL is Verilog-2005, and the testbench is SystemVerilog with a C reference model over DPI.
 
 ```
+Terminal build (cgf_term_top)
                +---------+  info words   +---------+  corrected info words
   rx_line ---->| cgf_rxa |-------------->| cgf_buf |-----------------------> m_axis
                +---------+               +---------+
@@ -25,9 +26,18 @@ Cagayan-FEC is a 100G OTU4 line-side framer with a hard-decision super-FEC. The 
                +---------+                 +---------+
                | cgf_enc |        APB4 --->| cgf_csr |---> irq, controls, loopbacks, resets
                +---------+                 +---------+
+
+Regenerator build (cgf_regen_top): the same core, with the readout sent on to the framer
+               +----------------------------+   corrected info words, AIS while out of frame
+  rx_line ---->| cgf_rxa ... cgf_buf (core) |-----------------+
+               +----------------------------+                 v
+                      | rx_line_valid        +-----------------+     +---------+
+                      +--------------------->| cgf_regen_link  |---->| cgf_txf |----> tx_line
+                        delayed D_RX+D_LINK  | (request, MFAS) |     | cgf_enc |
+                                             +-----------------+     +---------+
 ```
 
-The specification is `doc/spec.rst`, the ports, registers and unit streams are in `doc/interface.rst`, the reference model is described in `doc/model.rst`, the review findings in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the synthesis flow in `doc/implementation.rst`. Software sees the registers through `sw/cgf_regs.h`.
+Both tops share one core, `cgf_core`. In the regenerator the corrected words go straight to the transmit framer, whose timing is slaved to the receive side, so transmit line word k leaves exactly D_REGEN = 5,826 cycles after receive line word k arrived. The specification is `doc/spec.rst`, the ports, registers and unit streams are in `doc/interface.rst`, the reference model is described in `doc/model.rst`, the review findings in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the synthesis flow in `doc/implementation.rst`. Software sees the registers through `sw/cgf_regs.h`.
 
 ## What works
 
@@ -42,11 +52,13 @@ The specification is `doc/spec.rst`, the ports, registers and unit streams are i
 | `cgf_rvt` | Dynamic reverting (clean-row snapshot, marks, tentative records, undos, vetoes on rows zero at load), flip bounds | `make test-rvt` |
 | `cgf_buf` | Fixed-delay data buffer, three tiled flip bitmaps, received parity store, RS corrections at readout | `make test-buf` |
 | `cgf_rs` | 16-way interleaved RS(255,239) encoder and pipelined t=8 decoder | `make test-rs` |
-| `cgf_pm` | Corrected ones and zeros over info and parity bits, block counts, BER estimate with SD and SF, PM tick | `make test-pm` |
+| `cgf_pm` | Corrected ones and zeros over info and parity bits in both FEC modes, block, symbol and codeword counts, BER estimate with SD and SF, PM tick | `make test-pm` |
 | `cgf_csr` | APB4 registers, interrupts, line and client loopbacks, sequencing of the two resets | `make test-csr` |
-| `cgf_term_top` | Terminal build with line, AXI4-Stream client and APB4 ports | `make test-top` |
+| `cgf_scr_key` | G.709 keystream of a line word, shared by the scrambler and the descrambler | `make test-txf`, `make test-rxa` |
+| `cgf_term_top` | Terminal build with line, AXI4-Stream client and APB4 ports, around `cgf_core` | `make test-top`, `make test-top-lof` |
+| `cgf_regen_top` | Regenerator build with line and APB4 ports, slaved transmit timing, FEC conversion in both directions, overhead passed through, ODU-AIS while out of frame | `make test-regen` |
 
-Not built yet: the regenerator build (`cgf_regen_top`).
+`cgf_itr`, `cgf_buf` and `cgf_rvt` also build at the reduced size (`CGF_SMALL`, GF(2^5) and a 16 by 16 array) and pass their own reduced tests (`test-itr-small`, `test-buf-small`, `test-rvt-small`, run by the unit targets above).
 
 ## Measured results
 
@@ -66,10 +78,13 @@ Not built yet: the regenerator build (`cgf_regen_top`).
 | RS mode at 2.0e-3 with codewords of 8 and of 9 byte errors | counts equal to the model's | 1,755 corrected and 327 uncorrectable codewords, bit-exact words | `make test-top` (`rs-ber`) |
 | Words flagged in frame rows 0 to 17 of the first RS block | exactly 1,076 | 1,076 | `make test-top` (`mode-sf-rs`) |
 | Corrected-bit counters against the injected errors, super-FEC at 3.76e-3, injector random and mask | equal on every decoded block | equal on every block, ones and zeros | `make test-top` (`pm-random`, `pm-mask`) |
-| Mutants killed (30 drawn, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
+| Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 174 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
+| LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
+| Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
+| Mutants killed (31 drawn, one-line RTL faults on copies) | all | 31 of 31 | `make mutants` |
 | `make ci` on a clean clone (8 cores, four targets at a time) | | 31 minutes wall, CPU time not measured | `.ci/run` |
 
-The `top-2000` run was made on the design with `cgf_rvt`, `cgf_rs` and `cgf_pm` in place, before the register file took over the controls. `make test-top` passes after that change, but the 2,000 blocks have not been run again.
+The `top-2000` run was made on the design with `cgf_rvt`, `cgf_rs` and `cgf_pm` in place, before the register file took over the controls and before the tops were split around `cgf_core`. `make test-top` passes after those changes, but the 2,000 blocks have not been run again.
 
 Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>` and tabulated in `doc/implementation.rst`.
 
@@ -81,26 +96,34 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_syn` | 477,956 | +1,846 ps |
 | `cgf_bch` | 327,695 | +1,946 ps |
 | `cgf_buf` | 913,995 | +1,736 ps |
+| `cgf_rvt` | 241,052 | +1,523 ps |
+| `cgf_rs` | 391,134 | +533 ps |
+| `cgf_pm` | 21,462 | +1,317 ps |
+| `cgf_csr` | 7,463 | -698 ps (reset net to a port, see known issues), +2,568 ps flop to flop |
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and `mutants`. `.ci/run` installs the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it. Verilator, slang and Yosys must be on the path. `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make synth-<unit>` and `make pnr-<unit>` run outside CI.
+The test command is `make ci`, which runs `lint`, `test` and `elab` and then `mutants`. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it. The Verilator C++ compiles go through ccache when it is installed, so the mutant copies reuse the objects their one-line change leaves alone. Verilator, slang and Yosys must be on the path. `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-lof-full`, `make area-itr`, `make synth-<unit>`, `make synth-regen` and `make pnr-<unit>` run outside CI.
 
 ## Known issues
 
-- The regenerator build (`cgf_regen_top`) is not built, so D_REGEN is given as a formula only.
 - Reverting beats plain decoding at seven iterations (`make revert-table`), but not plain decoding at ten iterations. The reference letter's claim that seven iterations with reverting beat ten without is not reproduced.
 - The RTL threshold target stays 3.76e-3, the figure recorded before any RTL. The model with reverting reaches 3.79e-3, and the RTL has not been run on 2,000 blocks above 3.76e-3. With reverting on, block 1707 fails at 3.72e-3 in the model, below the recorded figure, as it also does without reverting.
 - The 4x4 dead patterns are flagged only while the rows that a miscorrection adds were free of errors at load, because the veto keys on rows zero at load (`doc/design_review.rst`, RV3). In the review's probe with random errors at 1e-3 on top of the five patterns that otherwise close into a codeword, 69 of 100 blocks were flagged.
-- RS corrections are not counted by `cgf_pm`: its RS inputs are tied to zero in the top, so the corrected-bit counters in RS mode read zero and the RS-mode counter test is not written. The top status shows the corrected and uncorrectable codeword counts of `cgf_buf` instead.
+- `INT_STATUS.UNCORR` is set by RS blocks. The interrupt is taken from the scheduler's block result, and the scheduler also runs on RS blocks, whose syndromes do not decode. The interface page defines the source as a decoded super-FEC block, and the monitoring counters already leave RS blocks out. `test-regen` sees it in every run with RS blocks and does not check the bit.
 - After a datapath reset the previous block's mode reads as RS, so the first block after the reset never carries the super-FEC to RS flags.
-- The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset.
+- The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
-- The two synchronizer flops of `cgf_csr_rst` are written inline, not behind a `cgf_` wrapper.
-- The LOF interrupt is tested only in `make test-csr`. A top-level LOF needs 2,568 frames.
+- In RS mode a miscorrected codeword counts its wrong corrections, so the corrected-bit counters then differ from the injected errors. No test run has produced a miscorrection, so that path is untested. A frame row whose readout is cut (outside the gearbox envelope only) loses its counts.
+- The regenerator's transmit slip (the receiver re-framing at another bit position or MFAS) is specified but neither modelled nor tested, and neither are a bit offset, gearbox jitter or errored announcement bytes through the regenerator. RS to RS has no run of its own and is covered only by blocks of `conv-sf-rs` and `mode-change`.
+- With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
+- The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - The `jitter` test's per-word draw never moves a word by -J. The full -J to +J range is reached only by `jitter-short`, `jitter-long` and `jitter-wander`, and the worst stretch of a span by 2J is not targeted.
-- `make synth-itr` and `make synth-rs` were stopped by the out-of-memory killer while other builds ran on the same machine, so the timing of `cgf_itr` and `cgf_rs` is unmeasured. `cgf_rvt`, `cgf_pm` and `cgf_csr` have not been synthesized, and full-design synthesis (`make synth`) and place and route (`make pnr-<unit>`) have not been run.
-- The scheduler alone is about 1.23 million generic cells in Yosys and `cgf_syn` maps to about 478,000 cells, so the whole design is well above the 1.5 million cells of the plan.
-- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc` and on `rxa_first` into the pace ring of `cgf_buf` (`make synth-enc`, `make synth-buf`). Hold repair in layout must cover them.
-- The reduced field and 16 by 16 block are built for the solvers only, so the reduced builds of `cgf_itr`, `cgf_buf` and `cgf_rvt`, the formal proofs, coverage and the bound checkers' SymbiYosys runs are not in place.
-- The CPU time of `make ci` was not measured on the last run. With 35 top tests, 30 mutants and four more units it is likely above the budget of about 100 CPU minutes, which a two-core machine needs to stay well inside the CI time limit. It must be measured and cut before the next units join.
+- `make synth-itr` has not finished (two runs stopped by the out-of-memory killer while other builds shared the machine, one by hand), so the mapped size and timing of `cgf_itr` are unmeasured. Its generic Yosys size is 1,139,722 cells after the reductions of this tree (`make area-itr`). Full-design synthesis (`make synth`), the regenerator (`make synth-regen`) and place and route (`make pnr-<unit>`) have not been run.
+- The whole design is well above the 1.5 million cells of the plan (`cgf_buf` maps to about 914,000 cells, `cgf_syn` to 478,000 and the scheduler alone is 1.14 million generic cells).
+- `cgf_csr` fails setup before placement by 698 ps on the output port of the both-resets net, because the unbuffered net drives the reset pins of every mode flop. Flop-to-flop paths pass. Layout buffering should close it, but no layout run has been made.
+- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc` and on `rxa_first` into the pace ring of `cgf_buf`, and -2 ps on the record write data of `cgf_rvt` (`make synth-enc`, `make synth-buf`, `make synth-rvt`). Hold repair in layout must cover them.
+- The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
+- Formal proofs, the coverage target and the bound checkers' SymbiYosys runs are not in place.
+- `make ci` took about 89 CPU minutes before the regenerator and the new monitoring tests joined, measured target by target on a shared machine. `test-regen` adds about 21 CPU minutes, most of it its Verilator build, and the regenerator elab about 6, so the total is above the budget of about 100 CPU minutes. The largest parts are `test-top` (about 33), `make mutants` (27), `test-regen` (21) and `elab` (12).
+- `rtl/cgf_regen.f` repeats `rtl/cgf_term.f` with the other top, so a new file must be added to both.
