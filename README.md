@@ -82,7 +82,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
 | Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
 | Mutants killed (31 drawn, one-line RTL faults on copies) | all | 31 of 31 | `make mutants` |
-| `make ci` on a clean clone (8 cores, four targets at a time) | | 31 minutes wall, CPU time not measured | `.ci/run` |
+| `make ci` on a clean clone (8 cores, four targets at a time) | about 100 CPU minutes | 30 minutes wall, 124 CPU minutes | `.ci/run` |
 
 The `top-2000` run was made on the design with `cgf_rvt`, `cgf_rs` and `cgf_pm` in place, before the register file took over the controls and before the tops were split around `cgf_core`. `make test-top` passes after those changes, but the 2,000 blocks have not been run again.
 
@@ -125,5 +125,5 @@ The test command is `make ci`, which runs `lint`, `test` and `elab` and then `mu
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc` and on `rxa_first` into the pace ring of `cgf_buf`, and -2 ps on the record write data of `cgf_rvt` (`make synth-enc`, `make synth-buf`, `make synth-rvt`). Hold repair in layout must cover them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
 - Formal proofs, the coverage target and the bound checkers' SymbiYosys runs are not in place.
-- `make ci` took about 89 CPU minutes before the regenerator and the new monitoring tests joined, measured target by target on a shared machine. `test-regen` adds about 21 CPU minutes, most of it its Verilator build, and the regenerator elab about 6, so the total is above the budget of about 100 CPU minutes. The largest parts are `test-top` (about 33), `make mutants` (27), `test-regen` (21) and `elab` (12).
+- `make ci` takes 124 CPU minutes (`.ci/run` on a clean clone, 30 minutes wall on 8 cores), above the budget of about 100 CPU minutes, so a two-core machine needs about an hour. Before the regenerator and the new monitoring tests joined it took about 89, measured target by target. The largest parts are `test-top` with `test-top-lof` (about 35, most of it one Verilator build), `make mutants` (about 27), `test-regen` (about 21, again mostly its build) and `elab` of the two builds (about 12).
 - `rtl/cgf_regen.f` repeats `rtl/cgf_term.f` with the other top, so a new file must be added to both.
