@@ -1891,7 +1891,7 @@ module tb_cgf_term;
   assign int_source[0] = sts_oof;
   assign int_source[1] = sts_lof;
   assign int_source[2] = sts_oom;
-  assign int_source[3] = dut.u_core.itr_blk_done && dut.u_core.itr_blk_decoded && dut.u_core.itr_blk_uncorr;
+  assign int_source[3] = dut.u_core.buf_pm_done && dut.u_core.buf_pm_done_decoded && dut.u_core.buf_pm_done_uncorr;
   assign int_source[4] = dut.u_core.u_csr.sts_sd;
   assign int_source[5] = dut.u_core.u_csr.sts_sf;
   assign int_source[6] = dut.u_core.txf_info_valid && !int_xfer_q;

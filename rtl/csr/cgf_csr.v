@@ -48,9 +48,9 @@ module cgf_csr (
     sts_tx_discard,
     sts_rs_corrected,
     sts_rs_uncorrectable,
-    itr_blk_done,
-    itr_blk_decoded,
-    itr_blk_uncorr,
+    buf_pm_done,
+    buf_pm_done_decoded,
+    buf_pm_done_uncorr,
     txf_info_valid,
     txf_s_tvalid,
     txf_s_tready,
@@ -176,9 +176,9 @@ module cgf_csr (
   input wire [DISC_W-1:0] sts_tx_discard;
   input wire [DW-1:0] sts_rs_corrected;
   input wire [DW-1:0] sts_rs_uncorrectable;
-  input wire itr_blk_done;
-  input wire itr_blk_decoded;
-  input wire itr_blk_uncorr;
+  input wire buf_pm_done;
+  input wire buf_pm_done_decoded;
+  input wire buf_pm_done_uncorr;
   input wire txf_info_valid;
   input wire txf_s_tvalid;
   input wire txf_s_tready;
@@ -467,7 +467,7 @@ module cgf_csr (
   assign csr_event[INT_OOF] = sts_oof & ~csr_oof_q;
   assign csr_event[INT_LOF] = sts_lof & ~csr_lof_q;
   assign csr_event[INT_OOM] = sts_oom & ~csr_oom_q;
-  assign csr_event[INT_UNCORR] = itr_blk_done & itr_blk_decoded & itr_blk_uncorr;
+  assign csr_event[INT_UNCORR] = buf_pm_done & buf_pm_done_decoded & buf_pm_done_uncorr;
   assign csr_event[INT_SD] = sts_sd & ~csr_sd_q;
   assign csr_event[INT_SF] = sts_sf & ~csr_sf_q;
   assign csr_event[INT_TX_UNDERRUN] = txf_info_valid & ~csr_tx_xfer_q;

@@ -110,7 +110,7 @@ The test command is `make ci`, which runs `lint`, `test` and `elab` and then `mu
 - Reverting beats plain decoding at seven iterations (`make revert-table`), but not plain decoding at ten iterations. The reference letter's claim that seven iterations with reverting beat ten without is not reproduced.
 - The RTL threshold target stays 3.76e-3, the figure recorded before any RTL. The model with reverting reaches 3.79e-3, and the RTL has not been run on 2,000 blocks above 3.76e-3. With reverting on, block 1707 fails at 3.72e-3 in the model, below the recorded figure, as it also does without reverting.
 - The 4x4 dead patterns are flagged only while the rows that a miscorrection adds were free of errors at load, because the veto keys on rows zero at load (`doc/design_review.rst`, RV3). In the review's probe with random errors at 1e-3 on top of the five patterns that otherwise close into a codeword, 69 of 100 blocks were flagged.
-- `INT_STATUS.UNCORR` is set by RS blocks. The interrupt is taken from the scheduler's block result, and the scheduler also runs on RS blocks, whose syndromes do not decode. The interface page defines the source as a decoded super-FEC block, and the monitoring counters already leave RS blocks out. `test-regen` sees it in every run with RS blocks and does not check the bit. The terminal testbench's interrupt expectation takes its sources from signals inside the design (the scheduler's block result among them), so it checks the register file's event rules but not the sources, and it did not catch this.
+- The terminal testbench's interrupt expectation takes its sources from signals inside the design (the uncorrectable-block count among them), so it checks the register file's event rules but not the sources, and no test checks that RS blocks leave `INT_STATUS.UNCORR` clear.
 - After a datapath reset the previous block's mode reads as RS, so the first block after the reset never carries the super-FEC to RS flags.
 - The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
