@@ -421,9 +421,11 @@ cut less the one with the folds tied off). The remaining 252,920 are the SR and 
 the write muxes, the column parity step and the nonzero tree. The read muxes and the folds
 did not change, so the whole reduction of the state module is in the last group.
 
-There is no mapped ASAP7 count. ``make synth-itr`` with hierarchical synthesis was killed
-again (signal 9), this time after 26 minutes at 5.9 GB, while other builds shared the
-machine.
+``make synth-itr`` with hierarchical synthesis (``SYNTH_HIERARCHICAL=1``) finished once, on
+the RTL before the two reductions below, in 89 minutes at a peak of 6.2 GB. It mapped to
+1,471,629 ASAP7 cells: 725,749 in ``cgf_itr_state``, 575,978 in ``cgf_itr_flip`` and 169,902
+in the scheduler's own logic. Its static timing had not finished when these figures were
+written, so there is no slack for ``cgf_itr``, and the reduced RTL has not been mapped.
 
 Two parts were reduced. Neither changes the schedule, the latency or a port, and the outputs
 are bit-exact.
@@ -496,8 +498,7 @@ is part of ``make test-itr``.
 Not yet run
 -----------
 
-``make synth-itr`` has not finished. Two runs were stopped by the out-of-memory killer while
-other builds shared the machine (the last after 25 minutes at 5.9 GB, in its hierarchical
-form) and one by hand, so there is no mapped figure for ``cgf_itr``. The full build (``make synth``) and the regenerator
+``make synth-itr`` finished only in its hierarchical form and only before the reductions
+(figures in the scheduler area section), and its static timing is not in. The full build (``make synth``) and the regenerator
 (``make synth-regen``) have not been run, so there is no figure for them here. No layout run
 (``make pnr-<unit>``) and no gate-level simulation with the macro models have been done.

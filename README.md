@@ -119,8 +119,8 @@ The test command is `make ci`, which runs `lint`, `test` and `elab` and then `mu
 - With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - The `jitter` test's per-word draw never moves a word by -J. The full -J to +J range is reached only by `jitter-short`, `jitter-long` and `jitter-wander`, and the worst stretch of a span by 2J is not targeted.
-- `make synth-itr` has not finished (two runs stopped by the out-of-memory killer while other builds shared the machine, one by hand), so the mapped size and timing of `cgf_itr` are unmeasured. Its generic Yosys size is 1,139,722 cells after the reductions of this tree (`make area-itr`). Full-design synthesis (`make synth`), the regenerator (`make synth-regen`) and place and route (`make pnr-<unit>`) have not been run.
-- The whole design is well above the 1.5 million cells of the plan (`cgf_buf` maps to about 914,000 cells, `cgf_syn` to 478,000 and the scheduler alone is 1.14 million generic cells).
+- `cgf_itr` mapped to 1,471,629 ASAP7 cells in one hierarchical `make synth-itr` run, on the RTL before this tree's reductions, and its timing is unmeasured because static timing on that netlist had not finished. Three earlier runs were stopped, two by the out-of-memory killer while other builds shared the machine. Its generic Yosys size is 1,139,722 cells after the reductions (`make area-itr`, 1,234,117 before). Full-design synthesis (`make synth`), the regenerator (`make synth-regen`) and place and route (`make pnr-<unit>`) have not been run.
+- The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.47 million cells, `cgf_buf` to 914,000 and `cgf_syn` to 478,000).
 - `cgf_csr` fails setup before placement by 698 ps on the output port of the both-resets net, because the unbuffered net drives the reset pins of every mode flop. Flop-to-flop paths pass. Layout buffering should close it, but no layout run has been made.
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc` and on `rxa_first` into the pace ring of `cgf_buf`, and -2 ps on the record write data of `cgf_rvt` (`make synth-enc`, `make synth-buf`, `make synth-rvt`). Hold repair in layout must cover them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
