@@ -96,6 +96,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_syn` | 477,956 | +1,846 ps |
 | `cgf_bch` | 327,695 | +1,946 ps |
 | `cgf_buf` | 913,995 | +1,736 ps |
+| `cgf_itr` | 1,471,629 (hierarchical, before this tree's reductions) | not measured |
 | `cgf_rvt` | 241,052 | +1,523 ps |
 | `cgf_rs` | 391,134 | +533 ps |
 | `cgf_pm` | 21,462 | +1,317 ps |
