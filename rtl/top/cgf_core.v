@@ -494,17 +494,17 @@ module cgf_core (
       .buf_pm_info_slot    (buf_pm_info_slot),
       .buf_pm_info_data    (buf_pm_info_data),
       .buf_pm_info_mask    (buf_pm_info_mask),
-      .buf_pm_rs_mask     (buf_pm_rs_mask),
-      .buf_pm_rs_split    (buf_pm_rs_split),
-      .buf_pm_rs_start    (buf_pm_rs_start),
-      .buf_pm_rs_end      (buf_pm_rs_end),
-      .buf_pm_rs_row      (buf_pm_rs_row),
-      .buf_pm_rs_row_dec  (buf_pm_rs_row_dec),
-      .buf_pm_rs_symbols  (buf_pm_rs_symbols),
-      .buf_pm_rs_corr     (buf_pm_rs_corr),
-      .buf_pm_rs_uncorr   (buf_pm_rs_uncorr),
-      .buf_pm_rs_fec_ones (buf_pm_rs_fec_ones),
-      .buf_pm_rs_fec_zeros(buf_pm_rs_fec_zeros),
+      .buf_pm_rs_mask      (buf_pm_rs_mask),
+      .buf_pm_rs_split     (buf_pm_rs_split),
+      .buf_pm_rs_start     (buf_pm_rs_start),
+      .buf_pm_rs_end       (buf_pm_rs_end),
+      .buf_pm_rs_row       (buf_pm_rs_row),
+      .buf_pm_rs_row_dec   (buf_pm_rs_row_dec),
+      .buf_pm_rs_symbols   (buf_pm_rs_symbols),
+      .buf_pm_rs_corr      (buf_pm_rs_corr),
+      .buf_pm_rs_uncorr    (buf_pm_rs_uncorr),
+      .buf_pm_rs_fec_ones  (buf_pm_rs_fec_ones),
+      .buf_pm_rs_fec_zeros (buf_pm_rs_fec_zeros),
       .buf_pm_rpar_valid   (buf_pm_rpar_valid),
       .buf_pm_rpar_slot    (buf_pm_rpar_slot),
       .buf_pm_rpar_data    (buf_pm_rpar_data),
@@ -559,8 +559,7 @@ module cgf_core (
       .buf_out_user   ({buf_out_oof, buf_out_err, buf_out_sof})
   );
 
-  // Monitoring. The RS records are not wired yet, so the RS inputs are tied off.
-
+  // Monitoring
   wire pm_lat_valid;
   wire [31:0] pm_lat_ones;
   wire [31:0] pm_lat_zeros;
