@@ -8,6 +8,7 @@ BUILD ?= build
 INC := -Irtl/include
 TEST_TARGETS :=
 LINT_TARGETS :=
+FORMAL_TARGETS :=
 VLT_WAIVERS := rtl/lint_waivers.vlt
 
 # Verilator's C++ compiles go through ccache when it is installed. Paths are hashed relative to the
@@ -23,7 +24,7 @@ endif
 # is compiled without optimization (Verilator's slow-path code already is)
 VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
 
-.PHONY: all ci lint lint-term lint-regen test elab mutants clean
+.PHONY: all ci lint lint-term lint-regen test elab formal mutants clean
 all: ci
 
 # Mutants start once the tests have passed, so that their copies find the unit builds in the cache
@@ -63,6 +64,11 @@ mutants:
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) test targets passed"
+
+# SymbiYosys proofs at the reduced size, one target each (dv/formal)
+formal: $(FORMAL_TARGETS)
+	@test -n "$(strip $(FORMAL_TARGETS))" || { echo "formal: no proofs defined" >&2; exit 1; }
+	@echo "formal: all $(words $(FORMAL_TARGETS)) proofs passed"
 
 clean:
 	rm -rf $(BUILD)
