@@ -44,7 +44,7 @@ REGEN_ARGS_preset-alone := +seed=8 +placement=random +place_seed=8 $(REGEN_ERROR
 .PHONY: test-regen
 
 $(REGEN_BIN): $(REGEN_TB) $(REGEN_C) dv/model/cgf_model.h $(filter-out -f,$(REGEN_DUT)) \
-		$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh) $(REGEN_CHECKERS)
+		$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_core.f) $(REGEN_CHECKERS)
 	@mkdir -p $(REGEN_OUT)/obj
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model \
 	  --top-module tb_cgf_regen -Mdir $(REGEN_OUT)/obj -o Vtb_cgf_regen \

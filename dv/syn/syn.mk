@@ -11,8 +11,9 @@ SYNTH_PNR_MEM_KB ?= 14000000
 
 SYNTH_RAMS := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v \
 	rtl/lib/asap7/cgf_asap7_sp.v rtl/lib/asap7/cgf_asap7_rf.v
-SYNTH_TERM_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_term.f)))
-SYNTH_REGEN_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_regen.f)))
+# The build lists name the core list with -f, so it is read here next to them
+SYNTH_TERM_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_core.f rtl/cgf_term.f)))
+SYNTH_REGEN_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_core.f rtl/cgf_regen.f)))
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)

@@ -130,7 +130,7 @@ TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,
 # code is compiled at -O2, because raising the start-up code too costs build time and saves nothing.
 TOP_LOF_FRAMES := 24
 TOP_SRCS := $(TOP_TB) $(TOP_C) $(TOP_DIR)/cgf_top_case.h $(filter-out -f,$(TOP_DUT)) \
-	$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS)
+	$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f rtl/cgf_core.f) $(TOP_CHECKERS)
 TOP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model --top-module tb_cgf_term \
 	-o Vtb_cgf_term -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/$(TOP_DIR)"
 
