@@ -3,6 +3,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
+VERIBLE_FORMAT ?= verible-verilog-format
 BUILD ?= build
 
 INC := -Irtl/include
@@ -24,7 +25,7 @@ endif
 # is compiled without optimization (Verilator's slow-path code already is)
 VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
 
-.PHONY: all ci lint lint-term lint-regen test elab formal mutants clean
+.PHONY: all ci lint lint-term lint-regen lint-format test elab formal mutants clean
 all: ci
 
 # Mutants start once the tests have passed, so that their copies find the unit builds in the cache
@@ -40,8 +41,20 @@ include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 TERM_F := rtl/cgf_term.f
 REGEN_F := rtl/cgf_regen.f
 
-lint: $(LINT_TARGETS) lint-term lint-regen
+lint: $(LINT_TARGETS) lint-term lint-regen lint-format
 	@echo "lint: passed"
+
+# Verible format of every RTL module at the formatter's defaults. The include files are not
+# checked, because the formatter lays out a function or table outside a module differently.
+RTL_V_FILES := $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v))
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint-format: $(VERIBLE_FORMAT) not found" >&2; exit 1; }
+	@bad=0; for f in $(RTL_V_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$f >/dev/null 2>&1 || { echo "lint-format: $$f differs from its Verible format"; bad=$$((bad + 1)); }; \
+	done; \
+	test $$bad -eq 0 || { echo "lint-format: FAIL ($$bad of $(words $(RTL_V_FILES)) files)"; exit 1; }
+	@echo "lint-format: $(words $(RTL_V_FILES)) files formatted"
 
 # The include files hold the whole set of shared constants and each module uses part of
 # them, so unused localparams are waived for the whole build (UNUSEDPARAM)
