@@ -837,7 +837,7 @@ Aligner to buffer and syndrome generator (``cgf_rxa``)
      - With ``rxa_info_valid``, the word's block is in RS mode (see "Mode control").
    * - ``rxa_info_prev_rs``
      - 1
-     - With ``rxa_info_valid``, the block before the word's block was in RS mode. It is high for the first block after a datapath reset.
+     - With ``rxa_info_valid``, the block before the word's block was in RS mode. Like the active mode, it is kept through a datapath reset alone and cleared by both resets together.
    * - ``rxa_info_bypass``
      - 1
      - With ``rxa_info_valid``, the word's block is decoded in bypass.

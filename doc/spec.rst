@@ -730,11 +730,11 @@ The datapath has the reset ``rst_n`` and the APB4 registers have their own ``pre
    * - Reset request on either domain
      - Each reset request is synchronized. Signals that cross between the two reset domains are held from the synchronized request until after release. The internal reset asserts a few clocks after the request, once the crossings are held.
    * - Datapath reset alone
-     - Ports stop accepting and driving (see the interface page for the exact cycles). After release the aligner hunts, and decoding starts with the first complete block. Registers, the active FEC modes and bypass keep their values. A pending mode change and a scheduled switch are dropped.
+     - Ports stop accepting and driving (see the interface page for the exact cycles). After release the aligner hunts, and decoding starts with the first complete block. Registers, the active FEC modes, the receive side's previous block mode and bypass keep their values, so the words of a first RS block cut by the reset still carry the flags of frame rows 0 to 17. A pending mode change and a scheduled switch are dropped.
    * - Register reset alone
      - Registers return to their defaults, except the bypass request, which is kept. The active FEC mode and bypass hold, and status registers show the active values. Traffic continues, and the datapath takes the default controls (injector off, loopbacks off) once the register reset is released.
    * - Both resets together
-     - The active FEC mode and bypass are held in flops that are reset only when both resets are asserted together. They then return to super-FEC with bypass off.
+     - The active FEC mode, the previous block mode and bypass are held in flops that are reset only when both resets are asserted together. They then return to super-FEC with bypass off.
 
 Reduced build
 -------------

@@ -200,6 +200,10 @@ FEC mode units
      - 800 received blocks from a far-end announcement sequence with leads of 1 to 12 blocks. Most blocks have 0 to 3 corrupted or out-of-sync announcement bytes and one in ten has 4 to 8, which must not vote. Frame-start bytes are mixed with other words that must be ignored. The mode, previous mode and bypass tags of every word 0 and frame start, and ``sts_fec_mode_rx``, against a vote recounted in the testbench. Two seeds, a datapath reset in between.
      - ``test-mode``
      - passing
+   * - reset
+     - A datapath reset in the first block of a new mode, four times each way, and both resets, each followed by the last four frame starts of the cut block (too few to vote). Every such word keeps the block's mode, previous mode and bypass through the datapath reset, and reads super-FEC, super-FEC and off after both resets.
+     - ``test-mode``
+     - passing
 
 cgf_syn
 ~~~~~~~

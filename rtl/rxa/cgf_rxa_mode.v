@@ -131,7 +131,6 @@ module cgf_rxa_mode (
       mode_sched_q      <= 1'b0;
       mode_sched_rs_q   <= 1'b0;
       mode_sched_dist_q <= DIST_NONE;
-      mode_prev_rs_q    <= 1'b1;
     end else begin
       if (mode_vote_q && agreed) begin
         mode_sched_q      <= vote_sched;
@@ -142,18 +141,20 @@ module cgf_rxa_mode (
       end else if (blk_start && mode_sched_q) begin
         mode_sched_dist_q <= mode_sched_dist_q - 1'b1;
       end
-      if (blk_start) mode_prev_rs_q <= mode_rs_q;
     end
   end
 
-  // Active mode and bypass, kept through a datapath reset alone
+  // Active and previous mode and bypass, kept through a datapath reset alone. The words of a
+  // block cut by that reset keep both modes, so a first RS block still flags frame rows 0 to 17.
   always @(posedge clk or negedge mode_rst_n) begin
     if (!mode_rst_n) begin
-      mode_rs_q     <= 1'b0;
-      mode_bypass_q <= 1'b0;
+      mode_rs_q      <= 1'b0;
+      mode_prev_rs_q <= 1'b0;
+      mode_bypass_q  <= 1'b0;
     end else if (blk_start) begin
-      mode_rs_q     <= rs_d;
-      mode_bypass_q <= cfg_fec_bypass;
+      mode_rs_q      <= rs_d;
+      mode_prev_rs_q <= mode_rs_q;
+      mode_bypass_q  <= cfg_fec_bypass;
     end
   end
 

@@ -3,7 +3,7 @@ TEST_TARGETS += test-mode
 LINT_TARGETS += lint-mode
 
 MODE_RTL := rtl/txf/cgf_txf_mode.v rtl/rxa/cgf_rxa_mode.v
-MODE_TESTS := tx:31 rx:32 rx:33
+MODE_TESTS := tx:31 rx:32 rx:33 reset:34
 
 .PHONY: test-mode lint-mode
 
@@ -19,7 +19,7 @@ test-mode: $(BUILD)/mode/Vtb_mode
 	  $(BUILD)/mode/Vtb_mode +TEST=$${t%%:*} +SEED=$${t##*:} +verilator+rand+reset+2 +verilator+seed+$${t##*:} > $(BUILD)/mode/$${t%%:*}_$${t##*:}.log 2>&1 \
 	    || { tail -30 $(BUILD)/mode/$${t%%:*}_$${t##*:}.log; echo "test-mode: FAIL ($$t)"; exit 1; }; \
 	  grep -q '^PASS' $(BUILD)/mode/$${t%%:*}_$${t##*:}.log || { echo "test-mode: FAIL ($$t, no PASS line)"; exit 1; }; \
-	  grep -E '^(PASS|tx:|rx:)' $(BUILD)/mode/$${t%%:*}_$${t##*:}.log; \
+	  grep -E '^(PASS|tx:|rx:|reset:)' $(BUILD)/mode/$${t%%:*}_$${t##*:}.log; \
 	done
 	@echo "test-mode: PASS"
 

@@ -181,7 +181,7 @@ module tb_mode;
   int far_lead;
   int far_new_mode;
   int rx_mode = 0;
-  int rx_prev_mode = 1;
+  int rx_prev_mode = 0;
   bit rx_bypass = 0;
   bit sched = 0;
   int sched_mode;
@@ -296,8 +296,9 @@ module tb_mode;
         if ($urandom_range(0, 1)) rx_word(f * FRAME_WORDS + $urandom_range(1, 200), 1'b0, 1'b1, 8'h41);
         rx_word(f * FRAME_WORDS, 1'b1, ok[f], sent[f]);
         #0.1;
-        if (tag_rs !== 1'(rx_mode) || tag_bypass !== rx_bypass)
-          fail($sformatf("rx block %0d frame %0d tagged rs %0d bypass %0d", far_block, f, tag_rs, tag_bypass));
+        if (tag_rs !== 1'(rx_mode) || tag_prev_rs !== 1'(rx_prev_mode) || tag_bypass !== rx_bypass)
+          fail($sformatf("rx block %0d frame %0d tagged rs %0d prev %0d bypass %0d", far_block, f, tag_rs,
+                         tag_prev_rs, tag_bypass));
       end
     end
 
@@ -358,7 +359,29 @@ module tb_mode;
     tx_taken = 0;
     tx_prev_mode = -1;
     sched = 0;
-    rx_prev_mode = 1;
+  endtask
+
+  // The rest of a block cut by a reset: four frame starts with no word 0, too few to vote. Every
+  // word keeps the mode, previous mode and bypass of the block, which both resets clear.
+  int rx_cut_checked = 0;
+
+  task automatic rx_cut_block(input string after);
+    for (int f = FRAMES - 4; f < FRAMES; f++) begin
+      rx_valid <= 1'b1;
+      rx_index <= 11'(f * FRAME_WORDS);
+      rx_sof   <= 1'b1;
+      rx_sync  <= 1'b1;
+      rx_ann   <= 8'(far_ann(far_block));
+      #0.1;
+      if (tag_rs !== 1'(rx_mode) || tag_prev_rs !== 1'(rx_prev_mode) || tag_bypass !== rx_bypass)
+        fail($sformatf("frame %0d after %s tagged rs %0d prev %0d bypass %0d, want %0d %0d %0d", f, after,
+                       tag_rs, tag_prev_rs, tag_bypass, rx_mode, rx_prev_mode, rx_bypass));
+      @(posedge clk);
+      rx_valid <= 1'b0;
+      rx_sof   <= 1'b0;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+    end
+    rx_cut_checked++;
   endtask
 
   initial begin
@@ -382,7 +405,7 @@ module tb_mode;
     if (test == "all" || test == "rx") begin
       reset_both();
       rx_mode = 0;
-      rx_prev_mode = 1;
+      rx_prev_mode = 0;
 
       // The far end already runs RS when the receiver comes out of reset
       far_mode = 1;
@@ -397,7 +420,36 @@ module tb_mode;
       if (rx_joins < 2 || rx_cancels < 1) fail("the receive run saw too few joins or cancelled schedules");
     end
 
-    if (errors != 0 || tx_checked + rx_checked == 0)
+    // Datapath resets in the first block of a new mode, then both resets
+    if (test == "all" || test == "reset") begin
+      int to_rs = 0;
+      int to_sf = 0;
+      reset_both();
+      rx_mode = 0;
+      rx_prev_mode = 0;
+      rx_bypass = 0;
+      far_mode = 1;
+      rx_cut_block("both resets");
+      for (int b = 0; b < 4000 && (to_rs < 4 || to_sf < 4); b++) begin
+        rx_block();
+        if (rx_prev_mode != rx_mode) begin
+          check_datapath_reset();
+          rx_cut_block($sformatf("a datapath reset in block %0d", far_block - 1));
+          if (rx_mode == 1) to_rs++;
+          else to_sf++;
+        end
+      end
+      reset_both();
+      rx_mode = 0;
+      rx_prev_mode = 0;
+      rx_bypass = 0;
+      rx_cut_block("both resets");
+      $display("reset: %0d cut blocks checked, %0d datapath resets in a first RS block and %0d in a first super-FEC block",
+               rx_cut_checked, to_rs, to_sf);
+      if (to_rs < 4 || to_sf < 4) fail("the reset run saw too few mode switches");
+    end
+
+    if (errors != 0 || tx_checked + rx_checked + rx_cut_checked == 0)
       $fatal(1, "FAIL: tb_mode %s seed %0d (%0d errors)", test, seed, errors);
     $display("PASS: tb_mode %s seed %0d", test, seed);
     $finish;
