@@ -84,6 +84,46 @@ static int accepted_components(const cgf_pattern *pat, const int *index, int is_
   return accepted;
 }
 
+/* Grid plus seeded background errors of block k. A background error on a grid bit cancels it. */
+static int cmp_pos(const void *a, const void *b) {
+  long x = *(const long *)a;
+  long y = *(const long *)b;
+  return (x > y) - (x < y);
+}
+
+static void mixed_pattern(const grid *gr, uint64_t seed, int index, double ber, cgf_pattern *back,
+                          cgf_pattern *pat) {
+  long *pos;
+  int n = 0;
+  int i;
+  int j;
+
+  cgf_pattern_block(back, seed, index, ber);
+  pos = malloc(sizeof(long) * (back->count + SIDE * SIDE));
+  if (!pos) abort();
+  for (i = 0; i < back->count; i++) pos[n++] = (long)back->row[i] * CGF_COLS + back->col[i];
+  for (i = 0; i < SIDE; i++)
+    for (j = 0; j < SIDE; j++) pos[n++] = (long)gr->rows[i] * CGF_COLS + gr->cols[j];
+  qsort(pos, n, sizeof(long), cmp_pos);
+  if (pat->capacity < n) {
+    pat->capacity = n;
+    pat->row = realloc(pat->row, sizeof(int) * n);
+    pat->col = realloc(pat->col, sizeof(int) * n);
+    if (!pat->row || !pat->col) abort();
+  }
+  pat->count = 0;
+  for (i = 0; i < n; i++) {
+    if (i + 1 < n && pos[i + 1] == pos[i]) {
+      i++;
+      continue;
+    }
+    pat->row[pat->count] = (int)(pos[i] / CGF_COLS);
+    pat->col[pat->count] = (int)(pos[i] % CGF_COLS);
+    pat->count++;
+  }
+  free(pos);
+}
+
 enum { FLAGGED, CORRECTED, WRONG, OUTCOMES };
 static const char *const outcome_name[OUTCOMES] = {"flagged", "corrected", "wrong_codeword"};
 
@@ -120,7 +160,8 @@ static int read_case(const char *path, cgf_pattern *pat) {
 static void usage(void) {
   fprintf(stderr,
           "usage: cgf_dead_patterns count [-s seed] [-n patterns]\n"
-          "       cgf_dead_patterns show [-s seed] -k index\n"
+          "       cgf_dead_patterns show [-s seed] -k index [-b ber]\n"
+          "       cgf_dead_patterns mixed [-s seed] [-n patterns] -b ber\n"
           "       cgf_dead_patterns case file[=outcome_on,outcome_off]...\n");
   exit(2);
 }
@@ -129,6 +170,7 @@ int main(int argc, char **argv) {
   uint64_t seed = 1;
   int patterns = 200;
   int index = -1;
+  double ber = -1.0;
   int first_file = argc;
   cgf_dec *dec;
   cgf_pattern pat;
@@ -142,6 +184,7 @@ int main(int argc, char **argv) {
       if (!strcmp(argv[i], "-s")) seed = strtoull(argv[i + 1], NULL, 0);
       else if (!strcmp(argv[i], "-n")) patterns = atoi(argv[i + 1]);
       else if (!strcmp(argv[i], "-k")) index = atoi(argv[i + 1]);
+      else if (!strcmp(argv[i], "-b")) ber = atof(argv[i + 1]);
       else usage();
     }
 
@@ -193,6 +236,19 @@ int main(int argc, char **argv) {
     if (index < 0) usage();
     draw_grid(seed, index, &gr);
     grid_pattern(&gr, &pat);
+    if (ber >= 0.0) {
+      cgf_pattern back;
+      cgf_pattern_init(&back);
+      mixed_pattern(&gr, seed, index, ber, &back, &pat);
+      cgf_pattern_free(&back);
+      printf("# 4x4 dead pattern %d of seed %llu on seeded block %d at BER %g, written by\n", index,
+             (unsigned long long)seed, index, ber);
+      printf("# cgf_dead_patterns show -s %llu -k %d -b %g\n", (unsigned long long)seed, index, ber);
+      printf("# Pattern rows %d %d %d %d, columns %d %d %d %d\n", gr.rows[0], gr.rows[1], gr.rows[2], gr.rows[3],
+             gr.cols[0], gr.cols[1], gr.cols[2], gr.cols[3]);
+      for (i = 0; i < pat.count; i++) printf("%d %d\n", pat.row[i], pat.col[i]);
+      return 0;
+    }
     printf("# 4x4 dead pattern %d of seed %llu, written by cgf_dead_patterns show -s %llu -k %d\n", index,
            (unsigned long long)seed, (unsigned long long)seed, index);
     printf("# Its rows %s four errors and its columns %s them\n",
@@ -200,6 +256,52 @@ int main(int argc, char **argv) {
            accepted_components(&pat, gr.cols, 0) ? "accept" : "reject");
     for (r = 0; r < SIDE; r++)
       for (c = 0; c < SIDE; c++) printf("%d %d\n", gr.rows[r], gr.cols[c]);
+    return 0;
+  }
+
+  /* every pattern on top of background errors, seeded as block k of the threshold runs */
+  if (!strcmp(argv[1], "mixed")) {
+    long counts[OUTCOMES];
+    long missed = 0;
+    long dead_blocks = 0;
+    cgf_pattern back;
+    int k;
+
+    if (ber < 0.0) usage();
+    memset(counts, 0, sizeof(counts));
+    cgf_pattern_init(&back);
+    printf("setup seed=%llu patterns=%d iterations=%d ber=%g\n", (unsigned long long)seed, patterns, ITERATIONS,
+           ber);
+    for (k = 0; k < patterns; k++) {
+      grid gr;
+      cgf_dec_result res;
+      int outcome;
+
+      draw_grid(seed, k, &gr);
+      mixed_pattern(&gr, seed, k, ber, &back, &pat);
+      outcome = decode(dec, &pat, CGF_RVT_ON, &res);
+      counts[outcome]++;
+      if (res.dead) {
+        int hp;
+        dead_blocks++;
+        for (hp = 1; hp <= 2 * ITERATIONS && !cgf_dec_dead(dec, hp); hp++) continue;
+        printf("pattern %d errors %d: dead-pattern rule fires in %s pass %d, residual %ld\n", k, pat.count,
+               hp % 2 ? "row" : "column", (hp + 1) / 2, res.residual);
+      }
+      if (outcome == WRONG) {
+        missed++;
+        printf("pattern %d errors %d: unflagged, residual %ld vetoes %ld reverts %ld\n", k, pat.count,
+               res.residual, res.vetoes, res.reverts);
+      }
+    }
+    printf("reverting on at %g: flagged %ld (%ld by the dead-pattern rule) corrected %ld wrong_codeword %ld of %d\n",
+           ber, counts[FLAGGED], dead_blocks, counts[CORRECTED], counts[WRONG], patterns);
+    cgf_pattern_free(&back);
+    if (missed) {
+      printf("cgf_dead_patterns: FAIL (%ld of %d end unflagged with an error)\n", missed, patterns);
+      return 1;
+    }
+    printf("cgf_dead_patterns: PASS\n");
     return 0;
   }
 

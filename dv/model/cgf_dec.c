@@ -45,6 +45,17 @@ struct cgf_dec {
   long reverts;
   long withheld;
   long vetoes;
+
+  /* dead-pattern flag: components quiet after their last pass, three-flip lanes of the running
+     half-pass, and the crossings that any flip and a flip of another lane hit */
+  uint8_t row_quiet[CGF_ROWS];
+  uint8_t col_quiet[CGF_COLS];
+  uint8_t row_hit[CGF_ROWS];
+  uint8_t row_mixed[CGF_ROWS];
+  uint8_t col_hit[CGF_COLS];
+  uint8_t col_mixed[CGF_COLS];
+  uint8_t dead_log[2 * CGF_MAX_ITER + 1];
+  long dead;
 };
 
 cgf_dec *cgf_dec_new(void) {
@@ -116,6 +127,18 @@ static void take_snapshot(cgf_dec *dec) {
   memcpy(snap + CGF_ROWS, dec->sc, sizeof(dec->sc));
 }
 
+/* Dead-pattern rule. A component quiet after its last pass that took flips in the crossing
+   half-pass only from three-flip decodes onto quiet crossings, and reads zero again, holds a
+   codeword of flips that no error asked for. The flag never changes a flip. */
+static int flags_dead(int rules) { return rules == CGF_RVT_LOAD_VETO || rules == CGF_RVT_VETO_WITHHOLD; }
+
+static void dead_check(cgf_dec *dec, int half_pass, int quiet, int hit, int mixed, int zero_in) {
+  if (half_pass > 2 && quiet && hit && !mixed && zero_in) {
+    dec->dead_log[half_pass]++;
+    dec->dead++;
+  }
+}
+
 static int tentative_entry(const cgf_dec *dec, int row, int col) {
   int e;
   for (e = 0; e < dec->nrec_prev[col]; e++)
@@ -135,9 +158,15 @@ static void row_pass(cgf_dec *dec, int pass, int reverting) {
     int nerr;
     int degree[3];
     int flips_back = 0;
+    int triple;
 
+    dead_check(dec, 2 * pass - 1, dec->row_quiet[r], dec->row_hit[r], dec->row_mixed[r], !dec->sr[r]);
+    dec->row_quiet[r] = 1;
+    dec->row_hit[r] = 0;
+    dec->row_mixed[r] = 0;
     if (!dec->sr[r]) continue;
     if (cgf_bch_decode(dec->sr[r], cgf_row_len(r), &nerr, degree)) {
+      dec->row_quiet[r] = 0;
       /* a failing row that was clean in the last column pass holds bad tentative flips */
       if (reverting && pass > 1 && dec->clean[r]) dec->mark[r] = 1;
       continue;
@@ -151,9 +180,13 @@ static void row_pass(cgf_dec *dec, int pass, int reverting) {
       continue;
     }
 
+    triple = pass > 1 && nerr == 3;
+    for (e = 0; e < nerr; e++) triple &= dec->col_quiet[CGF_ROW_DEG_MAX - degree[e]];
     for (e = 0; e < nerr; e++) {
       int c = CGF_ROW_DEG_MAX - degree[e];
       int entry = pass > 1 && dec->clean[r] ? tentative_entry(dec, r, c) : -1;
+      dec->col_hit[c] = 1;
+      dec->col_mixed[c] |= !triple;
       if (entry >= 0) dec->restored[c][entry] = 1;
       toggle(dec, r, c);
       dec->sc[c] ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - r);
@@ -192,6 +225,7 @@ static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
     int rows[3];
     int touches_clean = 0;
     int touches_load_zero = 0;
+    int triple;
 
     /* undo the previous pass's records before the column is decoded */
     dec->nrec_cur[c] = 0;
@@ -210,7 +244,13 @@ static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
       }
     }
 
+    /* an undone row failed in the row pass, so it is never quiet and its hits do not matter */
+    dead_check(dec, 2 * pass, dec->col_quiet[c], dec->col_hit[c], dec->col_mixed[c], !dec->sc[c]);
+    dec->col_hit[c] = 0;
+    dec->col_mixed[c] = 0;
+    dec->col_quiet[c] = 1;
     if (!dec->sc[c]) continue;
+    dec->col_quiet[c] = 0;
     if (cgf_bch_decode(dec->sc[c], cgf_col_len(c), &nerr, degree)) continue;
     for (e = 0; e < nerr; e++) {
       rows[e] = CGF_COL_DEG_MAX - degree[e];
@@ -234,8 +274,14 @@ static void col_pass(cgf_dec *dec, int pass, int iterations, int reverting) {
       continue;
     }
 
+    triple = nerr == 3;
+    for (e = 0; e < nerr; e++) triple &= dec->clean[rows[e]];
+    dec->col_quiet[c] = 1;
+
     /* the last column pass records nothing, because no pass reads it */
     for (e = 0; e < nerr; e++) {
+      dec->row_hit[rows[e]] = 1;
+      dec->row_mixed[rows[e]] |= !triple;
       toggle(dec, rows[e], c);
       dec->sr[rows[e]] ^= row_cross;
       if (reverting && dec->clean[rows[e]] && pass < iterations)
@@ -272,6 +318,14 @@ void cgf_dec_run(cgf_dec *dec, int reverting, int iterations, cgf_dec_result *re
   memset(dec->nrec_log, 0, sizeof(dec->nrec_log));
   memset(dec->nundo_log, 0, sizeof(dec->nundo_log));
   memset(dec->veto_log, 0, sizeof(dec->veto_log));
+  memset(dec->row_quiet, 0, sizeof(dec->row_quiet));
+  memset(dec->col_quiet, 0, sizeof(dec->col_quiet));
+  memset(dec->row_hit, 0, sizeof(dec->row_hit));
+  memset(dec->row_mixed, 0, sizeof(dec->row_mixed));
+  memset(dec->col_hit, 0, sizeof(dec->col_hit));
+  memset(dec->col_mixed, 0, sizeof(dec->col_mixed));
+  memset(dec->dead_log, 0, sizeof(dec->dead_log));
+  dec->dead = 0;
   dec->passes = iterations;
   dec->reverts = 0;
   dec->withheld = 0;
@@ -290,6 +344,8 @@ void cgf_dec_run(cgf_dec *dec, int reverting, int iterations, cgf_dec_result *re
   res->uncorr = 0;
   for (r = 0; r < CGF_ROWS; r++) res->uncorr |= dec->sr[r] != 0;
   for (c = 0; c < CGF_COLS; c++) res->uncorr |= dec->sc[c] != 0;
+  if (flags_dead(dec->rules)) res->uncorr |= dec->dead != 0;
+  res->dead = dec->dead;
   res->flips = dec->flips;
   res->reverts = dec->reverts;
   res->withheld = dec->withheld;
@@ -370,4 +426,10 @@ int cgf_dec_load_zero(const cgf_dec *dec, int row) {
 int cgf_dec_withheld(const cgf_dec *dec, int col) {
   if (col < 0 || col >= CGF_COLS) return -1;
   return dec->veto_log[dec->passes][col];
+}
+
+/* dead components found in a half-pass, 1 to 2 * iterations */
+int cgf_dec_dead(const cgf_dec *dec, int half_pass) {
+  if (half_pass < 1 || half_pass > 2 * dec->passes) return -1;
+  return dec->dead_log[half_pass];
 }

@@ -133,6 +133,7 @@ typedef struct {
   long reverts;
   long withheld;
   long vetoes;
+  long dead;
 } cgf_dec_result;
 
 /* Reverting rule sets, the reverting argument of cgf_dec_run and cgf_rx_new */
@@ -169,6 +170,7 @@ int cgf_dec_undo(const cgf_dec *dec, int pass, int col, int entry);
 int cgf_dec_vetoed(const cgf_dec *dec, int pass, int col);
 int cgf_dec_load_zero(const cgf_dec *dec, int row);
 int cgf_dec_withheld(const cgf_dec *dec, int col);
+int cgf_dec_dead(const cgf_dec *dec, int half_pass);
 
 /* Transmit side: client info words in, line words out */
 typedef struct cgf_tx cgf_tx;

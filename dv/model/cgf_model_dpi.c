@@ -278,6 +278,8 @@ int cgf_dpi_dec_vetoed(void *dec, int pass, int col) { return cgf_dec_vetoed(((d
 
 int cgf_dpi_dec_load_zero(void *dec, int row) { return cgf_dec_load_zero(((dpi_dec *)dec)->dec, row); }
 
+int cgf_dpi_dec_dead(void *dec, int half_pass) { return cgf_dec_dead(((dpi_dec *)dec)->dec, half_pass); }
+
 int cgf_dpi_dec_withheld(void *dec, int col) { return cgf_dec_withheld(((dpi_dec *)dec)->dec, col); }
 
 /* RS on one frame row */

@@ -66,6 +66,7 @@ int cgf_dpi_dec_rec_tentative(void *dec, int pass, int col, int entry);
 int cgf_dpi_dec_undo(void *dec, int pass, int col, int entry);
 int cgf_dpi_dec_vetoed(void *dec, int pass, int col);
 int cgf_dpi_dec_load_zero(void *dec, int row);
+int cgf_dpi_dec_dead(void *dec, int half_pass);
 int cgf_dpi_dec_withheld(void *dec, int col);
 
 void cgf_dpi_rs_encode_frow(const svBitVecVal *din, svBitVecVal *dout);

@@ -222,6 +222,12 @@ import "DPI-C" function int cgf_dpi_dec_load_zero(
   input int row
 );
 
+// Dead components found in a half-pass, 1 to 14
+import "DPI-C" function int cgf_dpi_dec_dead(
+  input chandle dec,
+  input int half_pass
+);
+
 // Vetoes of the last column pass
 import "DPI-C" function int cgf_dpi_dec_withheld(
   input chandle dec,

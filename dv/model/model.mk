@@ -28,12 +28,15 @@ MODEL_TABLE_BERS ?= 3.8e-3,3.9e-3,4.0e-3,4.2e-3
 MODEL_TABLE_DECODERS ?= 5:7,0:7,0:10,2:7,3:7,4:7,6:7,7:7
 MODEL_DEAD_SEED ?= 1
 MODEL_DEAD_PATTERNS ?= 200
+# Background BERs under the same patterns, each on the seeded block of the pattern's index
+MODEL_DEAD_BERS ?= 1e-3 3.76e-3
 
 # Case files of the top-level tests and their outcomes with reverting on and off
 MODEL_CASE_DIR := dv/tests/cases
 MODEL_CASES := $(MODEL_CASE_DIR)/top_dead_4x4.txt=flagged,flagged \
 	$(MODEL_CASE_DIR)/top_dead_4x4_revert.txt=flagged,flagged \
-	$(MODEL_CASE_DIR)/top_revert_4err.txt=corrected,flagged
+	$(MODEL_CASE_DIR)/top_revert_4err.txt=corrected,flagged \
+	$(MODEL_CASE_DIR)/top_dead_4x4_mixed.txt=flagged,wrong_codeword
 
 $(MODEL_BUILD)/libcgf_model.so: $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
@@ -69,6 +72,7 @@ test-model: $(MODEL_BUILD)/cgf_model_test $(MODEL_BUILD)/libcgf_model.so $(MODEL
 	$(MODEL_BUILD)/cgf_model_test
 	$(MODEL_BUILD)/cgf_dead_patterns case $(MODEL_CASES)
 	$(MODEL_BUILD)/cgf_dead_patterns show -s 1 -k 12 | cmp - $(MODEL_CASE_DIR)/top_dead_4x4_revert.txt
+	$(MODEL_BUILD)/cgf_dead_patterns show -s 1 -k 97 -b 3.76e-3 | cmp - $(MODEL_CASE_DIR)/top_dead_4x4_mixed.txt
 	$(MODEL_BUILD)/cgf_revert_case 1 4.0e-3 2 write | cmp - $(MODEL_CASE_DIR)/top_revert_4err.txt
 	$(MODEL_DPI_BIN)
 	$(PYTHON) $(MODEL_DIR)/check_galois.py $(MODEL_BUILD)/libcgf_model.so
@@ -100,7 +104,16 @@ revert-table: $(MODEL_BUILD)/cgf_threshold
 		|| { cat $(MODEL_BUILD)/revert_table.log; exit 1; }
 	@cat $(MODEL_BUILD)/revert_table.log
 
-# Every seeded 4x4 pattern must be flagged
-dead-4x4: $(MODEL_BUILD)/cgf_dead_patterns
+# Every seeded 4x4 pattern must be flagged, alone and under background errors, and the
+# dead-pattern rule must flag none of the seeded blocks at the threshold
+dead-4x4: $(MODEL_BUILD)/cgf_dead_patterns $(MODEL_BUILD)/cgf_threshold
 	$(MODEL_BUILD)/cgf_dead_patterns case $(MODEL_CASES)
 	$(MODEL_BUILD)/cgf_dead_patterns count -s $(MODEL_DEAD_SEED) -n $(MODEL_DEAD_PATTERNS)
+	@set -e; for b in $(MODEL_DEAD_BERS); do \
+	  $(MODEL_BUILD)/cgf_dead_patterns mixed -s $(MODEL_DEAD_SEED) -n $(MODEL_DEAD_PATTERNS) -b $$b; \
+	done
+	$(MODEL_BUILD)/cgf_threshold point $(THRESHOLD_ARGS) -r 1 -i 7 -p $(MODEL_THRESHOLD_GRID) \
+		> $(MODEL_BUILD)/dead_point.log || { cat $(MODEL_BUILD)/dead_point.log; exit 1; }
+	@cat $(MODEL_BUILD)/dead_point.log
+	@grep -q ' residual=0 uncorr=0 ' $(MODEL_BUILD)/dead_point.log \
+		|| { echo "dead-4x4: FAIL (blocks flagged or wrong at the threshold)"; exit 1; }
