@@ -2,7 +2,9 @@
 // the revert marks and, per column, the tentative flips of the last two column passes. A row that
 // was clean in column pass k and fails in row pass k+1 is marked, and each column of pass k+1 gets
 // its tentative flips on marked rows undone as it is issued. A column correction that touches a row
-// zero at load is vetoed. Stage suffixes count cycles after the announcement (_u) or the result (_r).
+// zero at load is vetoed. A quiet component that takes flips only from three-flip decodes onto
+// quiet crossings and reads zero again flags the block as a dead pattern. Stage suffixes count
+// cycles after the announcement (_u), the result (_r) or the flip matrix (_f).
 module cgf_rvt (
     clk,
     rst_n,
@@ -25,6 +27,7 @@ module cgf_rvt (
     rvt_undo_row,
     rvt_veto,
     rvt_flip_map,
+    rvt_blk_dead,
     sts_flip_oob
 );
 
@@ -67,6 +70,7 @@ module cgf_rvt (
   output reg [Entries*CGF_RW-1:0] rvt_undo_row;
   output reg [CGF_NSOLV-1:0] rvt_veto;
   output wire [CGF_NSOLV*CGF_GRID-1:0] rvt_flip_map;
+  output wire rvt_blk_dead;
   output wire sts_flip_oob;
 
   // Row state: zero at load, marks of this row pass, clean snapshot of the running column pass, and
@@ -75,6 +79,17 @@ module cgf_rvt (
   reg [CGF_GRID-1:0] rvt_mark_q;
   reg [CGF_GRID-1:0] rvt_clean_q;
   reg [CGF_GRID-1:0] rvt_clean_next_q;
+
+  // Dead-pattern state: components quiet after their last pass, lanes of the running half-pass
+  // whose three flips all land on quiet crossings, and the crossings those flips hit
+  reg [CGF_GRID-1:0] rvt_row_quiet_q;
+  reg [CGF_GRID-1:0] rvt_col_quiet_q;
+  reg [CGF_GRID-1:0] rvt_triple_q;
+  reg [CGF_GRID-1:0] rvt_row_hit_q;
+  reg [CGF_GRID-1:0] rvt_row_mixed_q;
+  reg [CGF_GRID-1:0] rvt_col_hit_q;
+  reg [CGF_GRID-1:0] rvt_col_mixed_q;
+  reg rvt_dead_q;
 
   wire rvt_row_res = itr_res_valid && !itr_res_col;
   wire rvt_col_res = itr_res_valid && itr_res_col;
@@ -200,6 +215,9 @@ module cgf_rvt (
 
   // Result path: clean and zero lookups of every new column flip, then records and vetoes
   reg rvt_col_v_r1;
+  reg rvt_row_v_r1;
+  reg [CGF_NSOLV-1:0] rvt_three_r1;
+  reg [CGF_NSOLV-1:0] rvt_fail_r1;
   reg [2:0] rvt_pass_r1;
   reg [CGF_GW-1:0] rvt_grp_r1;
   reg [Entries-1:0] rvt_ent_vld_r1;
@@ -208,8 +226,13 @@ module cgf_rvt (
   wire [Entries-1:0] rvt_ent_zero_r1;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rvt_col_v_r1 <= 1'b0;
-    else rvt_col_v_r1 <= rvt_col_res;
+    if (!rst_n) begin
+      rvt_col_v_r1 <= 1'b0;
+      rvt_row_v_r1 <= 1'b0;
+    end else begin
+      rvt_col_v_r1 <= rvt_col_res;
+      rvt_row_v_r1 <= rvt_row_res;
+    end
   end
 
   always @(posedge clk) begin : result_hold
@@ -220,16 +243,23 @@ module cgf_rvt (
         rvt_ent_vld_r1[k*Undos+e] <= (e < itr_res_nerr[k*ErrW+:ErrW]);
       end
     end
+    for (k = 0; k < CGF_NSOLV; k = k + 1) begin
+      rvt_three_r1[k] <= !itr_res_fail[k] && (itr_res_nerr[k*ErrW+:ErrW] == {ErrW{1'b1}});
+    end
+    rvt_fail_r1 <= itr_res_fail;
     rvt_ent_row_r1 <= itr_res_pos;
     rvt_pass_r1 <= itr_res_pass;
     rvt_grp_r1 <= itr_res_group;
   end
 
+  // A row pass looks up its columns in the quiet columns instead, for the dead-pattern flag
+  wire [CGF_GRID-1:0] rvt_quiet_or_clean = itr_res_col ? rvt_clean_q : rvt_col_quiet_q;
+
   cgf_rvt_lookup #(
       .COUNT(Entries)
   ) u_clean_lookup (
       .clk           (clk),
-      .rvt_lut_table (rvt_clean_q),
+      .rvt_lut_table (rvt_quiet_or_clean),
       .rvt_lut_index (itr_res_pos),
       .rvt_lut_bit_l1(rvt_ent_clean_r1)
   );
@@ -270,6 +300,106 @@ module cgf_rvt (
     if (!rst_n) rvt_veto <= {CGF_NSOLV{1'b0}};
     else rvt_veto <= rvt_col_v_r1 ? rvt_veto_r1 : {CGF_NSOLV{1'b0}};
   end
+
+  // Dead-pattern flag. A component that was quiet after its last pass, took flips in the
+  // crossing half-pass only from three-flip decodes onto quiet crossings, and reads zero again
+  // holds a codeword of flips that nothing asked for, which is how a dead pattern closes.
+  wire [CGF_NSOLV-1:0] rvt_zero_in = ~itr_res_fail & rvt_zero_new;
+  wire rvt_dead_pass = itr_res_pass != FirstPass;
+  wire [CGF_NSOLV-1:0] rvt_row_dead = (rvt_row_res && rvt_dead_pass) ?
+      rvt_row_quiet_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] &
+      rvt_row_hit_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] &
+      ~rvt_row_mixed_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] & rvt_zero_in : {CGF_NSOLV{1'b0}};
+  wire [CGF_NSOLV-1:0] rvt_col_dead = (rvt_col_res && rvt_dead_pass) ?
+      rvt_col_quiet_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] &
+      rvt_col_hit_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] &
+      ~rvt_col_mixed_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] & rvt_zero_in : {CGF_NSOLV{1'b0}};
+
+  // Three-flip lanes: a row lane needs quiet columns, a column lane clean rows and no veto
+  reg [CGF_NSOLV-1:0] rvt_triple_r1;
+
+  always @* begin : triple_lanes
+    integer k;
+    for (k = 0; k < CGF_NSOLV; k = k + 1) begin
+      rvt_triple_r1[k] = rvt_three_r1[k] && (&rvt_ent_clean_r1[k*Undos+:Undos]) &&
+          (rvt_col_v_r1 ? !rvt_veto_r1[k] : (rvt_pass_r1 != FirstPass));
+    end
+  end
+
+  // Flips of a group, split by their lane's triple bit
+  wire [CGF_NSOLV-1:0] rvt_fl_triple = rvt_triple_q[itr_flip_group*CGF_NSOLV+:CGF_NSOLV];
+  reg [CGF_GRID-1:0] rvt_fl_hit;
+  reg [CGF_GRID-1:0] rvt_fl_mixed;
+  reg rvt_fl_v_f1;
+  reg rvt_fl_col_f1;
+  reg [CGF_GRID-1:0] rvt_fl_hit_f1;
+  reg [CGF_GRID-1:0] rvt_fl_mixed_f1;
+
+  always @* begin : flip_split
+    integer k;
+    rvt_fl_hit   = {CGF_GRID{1'b0}};
+    rvt_fl_mixed = {CGF_GRID{1'b0}};
+    for (k = 0; k < CGF_NSOLV; k = k + 1) begin
+      rvt_fl_hit = rvt_fl_hit | itr_flip_map[k*CGF_GRID+:CGF_GRID];
+      if (!rvt_fl_triple[k]) rvt_fl_mixed = rvt_fl_mixed | itr_flip_map[k*CGF_GRID+:CGF_GRID];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rvt_fl_v_f1 <= 1'b0;
+    else rvt_fl_v_f1 <= itr_flip_valid;
+  end
+
+  always @(posedge clk) begin
+    rvt_fl_col_f1   <= itr_flip_col;
+    rvt_fl_hit_f1   <= rvt_fl_hit;
+    rvt_fl_mixed_f1 <= rvt_fl_mixed;
+  end
+
+  // Every half-pass reads and clears its own slices. The crossing half-pass has drained by then,
+  // so a slice is never cleared and hit in one cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvt_row_quiet_q <= {CGF_GRID{1'b0}};
+      rvt_col_quiet_q <= {CGF_GRID{1'b0}};
+      rvt_triple_q    <= {CGF_GRID{1'b0}};
+      rvt_row_hit_q   <= {CGF_GRID{1'b0}};
+      rvt_row_mixed_q <= {CGF_GRID{1'b0}};
+      rvt_col_hit_q   <= {CGF_GRID{1'b0}};
+      rvt_col_mixed_q <= {CGF_GRID{1'b0}};
+      rvt_dead_q      <= 1'b0;
+    end else begin
+      if (rvt_fl_v_f1 && rvt_fl_col_f1) begin
+        rvt_row_hit_q   <= rvt_row_hit_q | rvt_fl_hit_f1;
+        rvt_row_mixed_q <= rvt_row_mixed_q | rvt_fl_mixed_f1;
+      end
+      if (rvt_fl_v_f1 && !rvt_fl_col_f1) begin
+        rvt_col_hit_q   <= rvt_col_hit_q | rvt_fl_hit_f1;
+        rvt_col_mixed_q <= rvt_col_mixed_q | rvt_fl_mixed_f1;
+      end
+
+      if (rvt_row_res) begin
+        rvt_row_quiet_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] <= ~itr_res_fail;
+        rvt_row_hit_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV]   <= {CGF_NSOLV{1'b0}};
+        rvt_row_mixed_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] <= {CGF_NSOLV{1'b0}};
+      end
+      if (rvt_col_res) begin
+        rvt_col_hit_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV]   <= {CGF_NSOLV{1'b0}};
+        rvt_col_mixed_q[itr_res_group*CGF_NSOLV+:CGF_NSOLV] <= {CGF_NSOLV{1'b0}};
+      end
+      if (rvt_col_v_r1) begin
+        rvt_col_quiet_q[rvt_grp_r1*CGF_NSOLV+:CGF_NSOLV] <= ~rvt_fail_r1 & ~rvt_veto_r1;
+      end
+      if (rvt_col_v_r1 || rvt_row_v_r1) begin
+        rvt_triple_q[rvt_grp_r1*CGF_NSOLV+:CGF_NSOLV] <= rvt_triple_r1;
+      end
+
+      if (rvt_row_res && !rvt_dead_pass) rvt_dead_q <= 1'b0;
+      else if (|rvt_row_dead || |rvt_col_dead) rvt_dead_q <= 1'b1;
+    end
+  end
+
+  assign rvt_blk_dead = rvt_dead_q;
 
   cgf_rvt_bounds u_bounds (
       .clk           (clk),

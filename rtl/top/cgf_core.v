@@ -233,6 +233,7 @@ module cgf_core (
   wire [CGF_NSOLV*UNDOS*CGF_RW-1:0] rvt_undo_row;
   wire [CGF_NSOLV-1:0] rvt_veto;
   wire [CGF_NSOLV*CGF_GRID-1:0] rvt_flip_map;
+  wire rvt_blk_dead;
   wire itr_pre_valid;
   wire [2:0] itr_pre_pass;
   wire [CGF_GW-1:0] itr_pre_group;
@@ -404,8 +405,12 @@ module cgf_core (
       .rvt_undo_row  (rvt_undo_row),
       .rvt_veto      (rvt_veto),
       .rvt_flip_map  (rvt_flip_map),
+      .rvt_blk_dead  (rvt_blk_dead),
       .sts_flip_oob  (sts_flip_oob)
   );
+
+  // A dead pattern found by the reverting unit flags a decoded block like a nonzero syndrome
+  wire core_blk_uncorr = itr_blk_uncorr || (itr_blk_decoded && rvt_blk_dead);
 
   // Buffer to monitoring
   wire buf_pm_start;
@@ -476,7 +481,7 @@ module cgf_core (
       .itr_blk_done        (itr_blk_done),
       .itr_blk_slot        (itr_blk_slot),
       .itr_blk_decoded     (itr_blk_decoded),
-      .itr_blk_uncorr      (itr_blk_uncorr),
+      .itr_blk_uncorr      (core_blk_uncorr),
       .buf_rd_start        (buf_rd_start),
       .buf_rd_slot         (buf_rd_slot),
       .buf_out_valid       (buf_out_valid),

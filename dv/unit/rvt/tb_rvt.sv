@@ -52,6 +52,7 @@ module tb_rvt;
   logic buf_rd_start = 0;
   logic [1:0] buf_rd_slot = 0;
   logic sts_flip_oob;
+  logic rvt_blk_dead;
 
   // Bits XORed into the flip matrix on its way to cgf_rvt, for the bounds test
   logic [16*1024-1:0] inject_map = '0;
@@ -128,6 +129,7 @@ module tb_rvt;
       .rvt_undo_row(rvt_undo_row),
       .rvt_veto(rvt_veto),
       .rvt_flip_map(rvt_flip_map),
+      .rvt_blk_dead(rvt_blk_dead),
       .sts_flip_oob(sts_flip_oob)
   );
 
@@ -329,6 +331,19 @@ module tb_rvt;
       fail_msg($sformatf("%s: %0d rows zero at load differ from the model", where, bad));
   endfunction
 
+  // Dead-pattern flag against the model's finds in half-passes 1 to the boundary's
+  function automatic int model_dead(int half_passes);
+    int n = 0;
+    for (int hp = 1; hp <= half_passes; hp++) n += cgf_dpi_dec_dead(model_dec, hp);
+    return n;
+  endfunction
+
+  function automatic void check_dead(string where, int half_passes);
+    if (rvt_blk_dead !== (model_dead(half_passes) != 0))
+      fail_msg($sformatf("%s: dead-pattern flag %0d, model found %0d", where, rvt_blk_dead,
+                         model_dead(half_passes)));
+  endfunction
+
   function automatic void check_syndromes(string where, int boundary);
     int bad = 0;
     for (int r = 0; r < ROWS; r++)
@@ -371,7 +386,7 @@ module tb_rvt;
     int reset_at;  // datapath reset this many cycles after hand_c, or -1
     int inject_at;  // out-of-bounds bits added to the flip matrix in this cycle, or -1
     bit inject_col;  // the injection meets a column-pass group 0, else a row-pass group 63
-    int outcome;  // 0 compare only, 1 must end corrected, 2 must end flagged
+    int outcome;  // 0 compare only, 1 corrected, 2 flagged, 3 flagged by the dead-pattern rule alone
   } blk_opt_t;
 
   function automatic blk_opt_t opt(string name, int outcome = 0);
@@ -395,6 +410,7 @@ module tb_rvt;
   int decode_seen = -1;
   int records_total = 0;
   int blocks_compared = 0;
+  int dead_blocks = 0;
 
   task automatic run_block(blk_opt_t o);
     int c_cycle;
@@ -477,7 +493,7 @@ module tb_rvt;
         tick(3);
         if (dut.rvt_mark_q != 0 || dut.rvt_clean_q != 0 || dut.rvt_zero_q != 0 ||
             dut.rvt_undo_valid != 0 ||
-            dut.rvt_veto != 0 || sts_flip_oob !== 0)
+            dut.rvt_veto != 0 || sts_flip_oob !== 0 || rvt_blk_dead !== 0)
           fail_msg($sformatf("%s: reverting state survives reset", o.name));
         rst_n = 1;
         tick();
@@ -491,6 +507,7 @@ module tb_rvt;
         hp = rel / HP_CYCLES + 1;
         where = $sformatf("%s before half-pass %0d", o.name, hp);
         check_syndromes(where, hp);
+        check_dead(where, hp);
         if (hp % 2 == 1) begin
           check_row_state(where, (hp + 1) / 2);
           if (hp == 1) check_zero(where);
@@ -530,20 +547,27 @@ module tb_rvt;
                  model_ones + model_zeros,
                  bad
                  ));
-      if (itr_blk_uncorr !== model_uncorr[0])
-        fail_msg($sformatf("%s: uncorr %0d, model %0d", where, itr_blk_uncorr, model_uncorr));
-      if (o.outcome == 1 && (itr_blk_uncorr !== 0 || flips.size() != err_map.size()))
+      check_dead(where, HALF_PASSES);
+      if ((itr_blk_uncorr | rvt_blk_dead) !== model_uncorr[0])
+        fail_msg($sformatf("%s: uncorr %0d and dead %0d, model %0d", where, itr_blk_uncorr,
+                           rvt_blk_dead, model_uncorr));
+      if (o.outcome == 1 && (itr_blk_uncorr !== 0 || rvt_blk_dead !== 0 ||
+                             flips.size() != err_map.size()))
         fail_msg($sformatf("%s: not corrected", where));
-      if (o.outcome == 2 && itr_blk_uncorr !== 1) fail_msg($sformatf("%s: not flagged", where));
+      if (o.outcome == 2 && (itr_blk_uncorr | rvt_blk_dead) !== 1)
+        fail_msg($sformatf("%s: not flagged", where));
+      if (o.outcome == 3 && (itr_blk_uncorr !== 0 || rvt_blk_dead !== 1))
+        fail_msg($sformatf("%s: not flagged by the dead-pattern rule alone", where));
     end
     records_total += recs;
     blocks_compared++;
     tick(20);
     monitor_on = 0;
+    if (rvt_blk_dead) dead_blocks++;
     $display(
-        "  %-30s %5d errors, %5d flips, uncorr %0d, %4d records, %4d undos, %3d vetoes, %0d check errors",
-        o.name, err_map.size(), flips.size(), itr_blk_uncorr, recs, undo_count(), veto_seen.size(),
-        errors - err0);
+        "  %-30s %5d errors, %5d flips, uncorr %0d, dead %0d, %4d records, %4d undos, %3d vetoes, %0d check errors",
+        o.name, err_map.size(), flips.size(), itr_blk_uncorr, rvt_blk_dead, recs, undo_count(),
+        veto_seen.size(), errors - err0);
   endtask
 
   function automatic void load_pattern(real ber, int block);
@@ -611,6 +635,17 @@ module tb_rvt;
     foreach (cols[j]) err_map[key(0, cols[j])] = 1;
   endfunction
 
+  // A seeded 4x4 pattern (cgf_dead_patterns show -s 1 -k index) on seeded block index of a BER.
+  // A background error on a pattern bit cancels it.
+  function automatic void mixed_pattern(real ber, int index, int rows[4], int cols[4]);
+    load_pattern(ber, index);
+    foreach (rows[i])
+    foreach (cols[j]) begin
+      if (err_map.exists(key(rows[i], cols[j]))) err_map.delete(key(rows[i], cols[j]));
+      else err_map[key(rows[i], cols[j])] = 1;
+    end
+  endfunction
+
   real bers[6] = '{3.0e-3, 3.4e-3, 3.76e-3, 4.0e-3, 4.2e-3, 4.4e-3};
   int blocks_per_ber = 2;
 
@@ -643,6 +678,16 @@ module tb_rvt;
 
     row_zero_pattern();
     run_block(opt("row 0 by the columns", 1));
+
+    // Dead patterns that close into a codeword under background errors, flagged by the
+    // dead-pattern rule alone. The rule fires on rows in row pass 6 for pattern 97, and on columns
+    // in column pass 5 for pattern 121 and in column pass 2 for pattern 184 at 1e-3.
+    mixed_pattern(3.76e-3, 97, '{830, 435, 578, 420}, '{968, 256, 473, 689});
+    run_block(opt("pattern 97 at 3.76e-3", 3));
+    mixed_pattern(3.76e-3, 121, '{70, 606, 972, 885}, '{814, 426, 59, 503});
+    run_block(opt("pattern 121 at 3.76e-3", 3));
+    mixed_pattern(1.0e-3, 184, '{790, 443, 718, 114}, '{303, 186, 98, 632});
+    run_block(opt("pattern 184 at 1e-3", 3));
 
     // A block cut in column pass 3 leaves no marks, and the next block decodes as the model does
     load_pattern(4.4e-3, 7);
@@ -682,6 +727,7 @@ module tb_rvt;
     if (undo_total == 0 || veto_total == 0 || records_total == 0 || store_both == 0)
       fail_msg("reverting not exercised: undos, vetoes, records and store overlap must all occur");
     if (undo_stray != 0) fail_msg($sformatf("%0d cycles of undos without an issue", undo_stray));
+    if (dead_blocks != 3) fail_msg($sformatf("%0d blocks flagged as dead patterns, expected 3", dead_blocks));
     if (errors == 0) begin
       $display("PASS tb_rvt: %0d blocks, %0d compared with the C model, decode %0d cycles",
                slot_count, blocks_compared, decode_seen);

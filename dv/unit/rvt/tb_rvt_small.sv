@@ -42,6 +42,7 @@ module tb_rvt_small;
   logic [CGF_NSOLV-1:0] rvt_veto;
   logic [MapBits-1:0] rvt_flip_map;
   logic sts_flip_oob;
+  logic rvt_blk_dead;
 
   cgf_rvt dut (
       .clk(clk),
@@ -65,6 +66,7 @@ module tb_rvt_small;
       .rvt_undo_row(rvt_undo_row),
       .rvt_veto(rvt_veto),
       .rvt_flip_map(rvt_flip_map),
+      .rvt_blk_dead(rvt_blk_dead),
       .sts_flip_oob(sts_flip_oob)
   );
 
@@ -108,6 +110,18 @@ module tb_rvt_small;
   int rec_row[2][CGF_GRID][Undos];
   bit rec_written[2][CGF_GROUPS];
 
+  // Dead-pattern rule state
+  bit row_quiet[CGF_GRID];
+  bit col_quiet[CGF_GRID];
+  bit triple[CGF_GRID];
+  bit row_hit[CGF_GRID];
+  bit row_mixed[CGF_GRID];
+  bit col_hit[CGF_GRID];
+  bit col_mixed[CGF_GRID];
+  bit dead;
+  int dead_total = 0;
+  int triple_total = 0;
+
   // Expected outputs, keyed by cycle
   logic [Entries-1:0] undo_expect[int];
   int undo_row_expect[int][Entries];
@@ -136,6 +150,47 @@ module tb_rvt_small;
       mark[r] = 0;
       clean[r] = 0;
       clean_next[r] = 0;
+      row_quiet[r] = 0;
+      col_quiet[r] = 0;
+      triple[r] = 0;
+      row_hit[r] = 0;
+      row_mixed[r] = 0;
+      col_hit[r] = 0;
+      col_mixed[r] = 0;
+    end
+    dead = 0;
+  endfunction
+
+  // Dead-pattern rule on a group's results: a component quiet after its last pass, hit in the
+  // crossing half-pass only by three-flip lanes onto quiet crossings, that reads zero again
+  function automatic void ref_dead(slot_t s, logic [CGF_NSOLV-1:0] veto);
+    bit found = 0;
+    for (int k = 0; k < CGF_NSOLV; k++) begin
+      int n = s.res_group * CGF_NSOLV + k;
+      bit zero_in = !s.result.fail[k] && s.result.nerr[k] == 0;
+      bit three = !s.result.fail[k] && s.result.nerr[k] == 3;
+      if (s.res_pass != 1 && zero_in &&
+          (s.res_col ? (col_quiet[n] && col_hit[n] && !col_mixed[n]) :
+                       (row_quiet[n] && row_hit[n] && !row_mixed[n])))
+        found = 1;
+      for (int e = 0; e < Undos; e++)
+      three &= s.res_col ? clean[s.result.pos[k][e]] : col_quiet[s.result.pos[k][e]];
+      triple[n] = three && (s.res_col ? !veto[k] : s.res_pass != 1);
+      triple_total += triple[n];
+      if (s.res_col) begin
+        col_hit[n] = 0;
+        col_mixed[n] = 0;
+        col_quiet[n] = !s.result.fail[k] && !veto[k];
+      end else begin
+        row_hit[n] = 0;
+        row_mixed[n] = 0;
+        row_quiet[n] = !s.result.fail[k];
+      end
+    end
+    if (!s.res_col && s.res_pass == 1) dead = 0;
+    else if (found) begin
+      dead = 1;
+      dead_total++;
     end
   endfunction
 
@@ -257,6 +312,7 @@ module tb_rvt_small;
     end
 
     if (s.res && !s.res_col) begin
+      ref_dead(s, '0);
       if (s.res_pass == 1) begin
         foreach (clean[r]) clean[r] = 0;
       end
@@ -289,11 +345,22 @@ module tb_rvt_small;
         end
       end
       veto_expect[at+VetoLat-ResLat] = veto;
+      ref_dead(s, veto);
     end
 
     if (s.flip) begin
       for (int k = 0; k < CGF_NSOLV; k++) begin
         int lane = s.flip_group * CGF_NSOLV + k;
+        for (int x = 0; x < CGF_GRID; x++) begin
+          if (!s.flip_map[k*CGF_GRID+x]) continue;
+          if (s.flip_col) begin
+            row_hit[x] = 1;
+            row_mixed[x] |= !triple[lane];
+          end else begin
+            col_hit[x] = 1;
+            col_mixed[x] |= !triple[lane];
+          end
+        end
         for (int x = 0; x < CGF_GRID; x++) begin
           int r = s.flip_col ? x : lane;
           int c = s.flip_col ? lane : x;
@@ -323,6 +390,14 @@ module tb_rvt_small;
       if (dut.rvt_clean_q[r] !== clean[r]) bad++;
     end
     if (bad != 0) fail_msg($sformatf("%s: %0d row state bits differ from the rules", where, bad));
+    bad = 0;
+    for (int n = 0; n < CGF_GRID; n++) begin
+      if (dut.rvt_row_quiet_q[n] !== row_quiet[n] || dut.rvt_col_quiet_q[n] !== col_quiet[n]) bad++;
+      if (dut.rvt_row_hit_q[n] !== row_hit[n] || dut.rvt_row_mixed_q[n] !== row_mixed[n]) bad++;
+      if (dut.rvt_col_hit_q[n] !== col_hit[n] || dut.rvt_col_mixed_q[n] !== col_mixed[n]) bad++;
+    end
+    if (bad != 0) fail_msg($sformatf("%s: %0d dead-pattern state bits differ from the rules", where, bad));
+    if (rvt_blk_dead !== dead) fail_msg($sformatf("%s: dead-pattern flag %0b, rules give %0b", where, rvt_blk_dead, dead));
 
     // Record store words written so far, entry 3k+e of a word as {valid, row}
     bad = 0;
@@ -364,7 +439,7 @@ module tb_rvt_small;
         undo_expect.delete();
         veto_expect.delete();
         check_state("in reset");
-        if (rvt_undo_valid !== '0 || rvt_veto !== '0 || sts_flip_oob !== 0)
+        if (rvt_undo_valid !== '0 || rvt_veto !== '0 || sts_flip_oob !== 0 || rvt_blk_dead !== 0)
           fail_msg("outputs not cleared by reset");
         rst_n = 1;
         return;
@@ -460,6 +535,9 @@ module tb_rvt_small;
     $display(
         "tb_rvt_small: %0d blocks, %0d marks, %0d records, %0d undos, %0d vetoes, %0d state checks",
         blocks_run, mark_total, record_total, undo_total, veto_total, state_checks);
+    $display("tb_rvt_small: %0d three-flip lanes onto quiet crossings, %0d groups that find a dead pattern",
+             triple_total, dead_total);
+    if (triple_total == 0 || dead_total == 0) fail_msg("dead-pattern rule not exercised");
     if (undo_total == 0 || veto_total == 0 || record_total == 0 || mark_total == 0)
       fail_msg("reverting not exercised: marks, records, undos and vetoes must all occur");
     if (errors == 0) begin
