@@ -105,8 +105,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - RV3
      - Dead pattern 97 of seed 1 (rows 830, 435, 578 and 420, columns 968, 256, 473 and 689). Row pass 1 adds columns 961, 713 and 703 to all four rows, and column pass 1 adds rows 822, 248 and 99 to all seven columns as tentative flips. Each of those three rows now holds a row codeword, so its syndrome stays zero and no row pass marks it. The block ends on a product codeword of weight 49 with no flag, with reverting on or off. Five of the 200 seeded patterns end this way.
      - critical
-     - Adopted. Every column pass vetoes a correction that touches a row whose syndrome was zero at load (the 1016-bit vector zero, set at the handoffs). The column's new flips are not applied and its undos are. Such a row holds no error unless its errors form a row codeword, so the flip is a miscorrection. All 200 patterns are flagged, with 16 or 28 wrong bits. With the five patterns on 20 seeded blocks of random errors each, the review found every block flagged at 1e-4, and 69 of 100 at 1e-3, where one of the three added rows must be free of errors. Every random block still decodes at 3.76e-3.
-     - dead-4x4 (all 200 flagged), test-model (load vector and vetoed columns against the reference), test-rvt
+     - Adopted. Every column pass vetoes a correction that touches a row whose syndrome was zero at load (the 1016-bit vector zero, set at the handoffs). The column's new flips are not applied and its undos are. Such a row holds no error unless its errors form a row codeword, so the flip is a miscorrection. All 200 patterns are flagged, with 16 or 28 wrong bits. With the five patterns on 20 seeded blocks of random errors each, the review found every block flagged at 1e-4, and 69 of 100 at 1e-3, where one of the three added rows must be free of errors. Every random block still decodes at 3.76e-3. With each of the 200 patterns on its own seeded block of background errors, 1 ends unflagged at 1e-3 and 5 at 3.76e-3. The dead-pattern flag (specification, section "Dead-pattern flag") was then added. It flags a block when a quiet component takes flips only from three-flip decodes onto quiet crossings and reads zero again, and it changes no flip. Every pattern is then flagged at both BERs, and none of the 2,000 seeded blocks at 3.76e-3.
+     - dead-4x4 (all 200 flagged, alone and with background errors at 1e-3 and 3.76e-3, and no seeded block flagged at 3.76e-3), test-model (load vector and vetoed columns against the reference, case file ``top_dead_4x4_mixed.txt``), test-rvt (dead-pattern flag against the model on three patterns with background errors, and against the rules at the reduced size)
    * - RV4
      - The specification clears the records only at row pass 1 and does not say that a column pass rewrites the record of a column where it made no tentative flip. If it does not, and the store is two one-port sets alternating by pass, column pass 4 of block 1 (seed 1, 3.9e-3) reads the record that column pass 1 left for column 91 (rows 989 and 111), because column pass 3 made no tentative flip there. Row pass 4 marks row 989, and the correct flip (989, 91) is undone. Blocks 0 to 199 see 2,293 such undos, and block 1 ends with 37 wrong bits instead of the model's 22. A single 1R1W set goes stale in the same way.
      - major

@@ -1261,6 +1261,8 @@ Every column-pass group is announced on ``itr_pre_*``, and only those. A cut in 
 
 The tentative flips of a column pass are kept in a 1R1W store (``cgf_ram_1r1w``) of 128 words of 528 bits, one word per group and pass parity (address {pass[0], g}). Entry e of lane k sits in bits 11(3k+e)+10:11(3k+e) as a valid bit above the 10-bit row, and entry e is the solver's error e. The cycle after each column-pass result the group's word is written, an entry being valid when its row is in the snapshot and its lane is not vetoed. Column pass 7 writes nothing. The announcement of a group of column pass 2 to 7 reads the word of the previous pass, and the entries whose rows are marked leave as ``rvt_undo_*`` in the issue cycle. The read and the write of one cycle always differ in pass parity, so they never meet on one word. In every column pass a lane whose result touches a row with zero[r] set is vetoed.
 
+The dead-pattern flag (specification, section "Dead-pattern flag") uses seven more vectors of 1024 bits: quiet rows, quiet columns, the triple bits of the running half-pass, and hit and mixed bits for rows and for columns. A result writes the quiet and triple bits of its own 16 lanes and clears their hit and mixed bits after reading them. The quiet columns are written the cycle after a column result, together with the veto. A row result looks up its columns in the quiet columns through the lookup that a column result uses for the clean snapshot. The cycle after each flip matrix, the OR of its 16 lanes goes into the hit bits of the crossing direction, and the OR of the lanes whose triple bit is clear into the mixed bits. ``rvt_blk_dead`` rises the cycle after a result that finds a dead pattern, from row pass 2 on, and stays high until the first result of the next block's row pass 1, so it is valid with ``itr_blk_done``. ``cgf_core`` ORs it into ``itr_blk_uncorr`` for a decoded block.
+
 In the terminal top the flip matrix reaches ``cgf_buf`` through the bounds check of ``cgf_rvt`` (``rvt_flip_map``, combinational, same cycle as ``itr_flip_map``). A bit is kept when its position is in the array: rows 0 to 1015, columns 0 to 1022 and not row 0 with column 0 to 153. Any other set bit is dropped and sets ``sts_flip_oob`` two cycles later.
 
 Framer to encoder (``cgf_txf``, ``cgf_enc``)

@@ -200,6 +200,8 @@ Include ``cgf_model_dpi.svh`` inside the testbench module and compile ``cgf_mode
      - 1 when column c was vetoed in column pass k. With sets 2 to 4 and 7 a correction withheld in the last column pass also counts as vetoed there
    * - ``cgf_dpi_dec_load_zero(dec, r)``
      - 1 when row r had a zero syndrome at load (-1 outside 0 to 1015)
+   * - ``cgf_dpi_dec_dead(dec, h)``
+     - Components that found a dead pattern in half-pass h, 1 to 14 (row pass k is 2k-1, column pass k is 2k). With sets 5 and 7 any of them flags the block
    * - ``cgf_dpi_dec_withheld(dec, c)``
      - ``_dec_vetoed`` of the last column pass, kept for older testbenches
    * - ``cgf_dpi_rs_encode_frow(din, dout)``, ``cgf_dpi_rs_decode_frow(din, dout, uncorr, corrected)``
@@ -329,6 +331,39 @@ Dead 4x4 patterns
      - The rows grow the pattern to 4x7, every column is vetoed, flagged with 28 wrong bits
 
 So with reverting all 200 patterns are flagged, and without it 5 end on another codeword with no flag. The columns of such a pattern always add three rows that were free of errors at load, which is what the veto catches. The target fails if any pattern ends other than its class predicts, with the wrong-bit counts above, or if any is unflagged with reverting.
+
+The same target then puts every pattern on top of background errors (``cgf_dead_patterns mixed``), pattern k on seeded block k of the threshold runs at 1e-3 and at 3.76e-3, where a background error on a pattern bit cancels it. It fails if any block ends on a wrong codeword with no flag. Last, it decodes the 2,000 seeded blocks at the threshold grid point and fails if any is flagged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Background BER
+     - Dead-pattern flag
+     - Flagged
+     - Corrected
+     - Wrong codeword, no flag
+   * - 1e-3
+     - off (before)
+     - 198
+     - 1
+     - 1 (pattern 184)
+   * - 1e-3
+     - on
+     - 199 (1 by the flag)
+     - 1
+     - 0
+   * - 3.76e-3
+     - off (before)
+     - 179
+     - 16
+     - 5 (patterns 48, 55, 97, 121 and 184)
+   * - 3.76e-3
+     - on
+     - 185 (6 by the flag)
+     - 15
+     - 0
+
+The unflagged blocks are all patterns whose rows and columns accept, closed on the 7x7 codeword of weight 49 in a late pass, after the background errors around them were corrected. Pattern 144 at 3.76e-3 is flagged by the rule although it decodes correctly. None of the 2,000 seeded blocks at 3.76e-3 is flagged, and the thresholds of ``make threshold`` are unchanged (3.79e-3 with reverting, 3.76e-3 and 3.83e-3 without), because the flag changes no flip. ``top_dead_4x4_mixed.txt`` is pattern 97 on its block at 3.76e-3 (``cgf_dead_patterns show -s 1 -k 97 -b 3.76e-3``). It is flagged with reverting on and ends on a wrong codeword with reverting off.
 
 The same target, and ``make test-model``, decode the case files of the top-level tests. ``top_dead_4x4.txt`` (rows 100 to 103, columns 200 to 203) is in the first class and is flagged with reverting on and off. ``top_dead_4x4_revert.txt`` is pattern 12 of seed 1, in the third class. ``top_revert_4err.txt`` is block 1 of seed 1 at 4.0e-3, the first block that ``cgf_revert_case`` accepts. The search asks for a row with four errors that row pass 1 miscorrects and that ends wrong without reverting, an undo on that row that the same column does not make again in its pass, and a block that decodes with reverting. In that block row 536 holds errors at columns 230, 353, 723 and 767, and column pass 6 undoes its tentative flip at column 602. Without reverting the block is flagged with 75 wrong bits.
 

@@ -309,7 +309,7 @@ Column pass k (k = 1 to 7):
 
 Column pass 7 follows the same steps. Its undos and corrections are applied like those of any other pass, and it writes no record because nothing reads it.
 
-After column pass 7 the block is uncorrectable if any SR or SC is nonzero. The flips made so far stay applied, and the block's words are flagged.
+After column pass 7 the block is uncorrectable if any SR or SC is nonzero, or if the dead-pattern flag (below) was raised. The flips made so far stay applied, and the block's words are flagged.
 
 Dynamic reverting
 ~~~~~~~~~~~~~~~~~
@@ -381,9 +381,23 @@ The same target counts the undos of column passes 2 to 6 and how many of them th
 
 With these rules every 4x4 dead pattern with no other errors in the block is flagged. The four rows of such a pattern share one syndrome (apart from the shorter row 0), and so do the four columns. When the rows accept four errors, row pass 1 grows the pattern to 4x7. When the columns accept, each of them would add the same three rows, and those rows were clean at load, so every such column is vetoed in every pass. The block is therefore flagged with 16 wrong bits, or 28 when the rows accept. Without the veto a pattern whose rows and columns both accept grows to a 7x7 product codeword of weight 49, which ends the block with no flag. ``make dead-4x4`` checks both outcomes on 200 seeded patterns (counts on the model page). Note that the veto only holds while the three added rows are free of errors. A random error on one of them lets the column correction through, and the pattern can again close on a codeword.
 
+Dead-pattern flag
+~~~~~~~~~~~~~~~~~
+
+With random errors on top of the 200 seeded patterns, each on the seeded block of the pattern's index, the veto alone leaves 1 pattern unflagged with a wrong codeword at 1e-3 and 5 at 3.76e-3, all of them patterns whose rows and columns accept four errors (``make dead-4x4``, counts on the model page). A dead pattern closes when four or more components of one direction miscorrect onto the same three crossings. Each of those crossings was free of errors before, takes exactly the flips of those components, and reads zero again, because the flips form a codeword. We flag that event. It needs four vectors of 1024 bits per direction and no change to any flip:
+
+* quiet[n]: the component's last pass left its syndrome zero. For a row that is row pass k without a failure, for a column column pass k without a failure or a veto.
+* triple[n]: in the running half-pass the component's decode succeeded with exactly three flips, and each crossing it flips is quiet (a row, from row pass 2 on) or clean (a column that is not vetoed).
+* hit[n]: a flip of the crossing half-pass landed on the component.
+* mixed[n]: such a flip came from a component that was not a triple.
+
+From pass 2 on, a component that is quiet, hit and not mixed, and whose next decode in its own direction finds a zero syndrome, flags the block. Column pass 7 has no row pass after it, so its flips are never checked. A legitimate repair of a quiet component, such as columns that undo a row miscorrection, always involves a column that also corrects a row still holding errors, and that column is not a triple.
+
+The flag is ORed into the block's uncorrectable flag, so the block's words carry ``m_axis_tuser[1]`` and the block is counted. It never changes a flip, the schedule or the latency. With the flag every pattern of ``make dead-4x4`` is flagged at both BERs, and none of the 2,000 seeded blocks at 3.76e-3 is flagged. One pattern at 3.76e-3 (144) is flagged although it decodes correctly.
+
 ``cgf_rvt`` holds the load vector zero, the clean snapshot, the marks and the records (at most three flips per column and pass, with their tentative bits, 16 columns per cycle). Column pass k+1 reads column pass k's records while it writes its own. We keep them in one 1R1W store with the pass parity in the address, so a read and a write in the same cycle never meet on one word. The scheduler announces each column-pass group three cycles before its issue, which gives ``cgf_rvt`` time to read the record and look up the marks of its rows. The veto needs zero[r] of the rows that the solver returns, so it is looked up after the result. Reverting never changes the schedule. The block runs all 14 half-passes in the same cycles with or without undos and vetoes, so D_RX and the block latency do not move.
 
-``cgf_rvt`` also checks every flip against the array before it reaches the bitmap: virtual zeros, component lengths and the padding of the 1024 by 1024 tile grid. A flip out of bounds is dropped and sets the sticky status ``sts_flip_oob``, which the register file shows as ``STATUS.FLIP_OOB`` and raises as an interrupt, and an assertion fires in simulation. The uncorrectable flag (a syndrome nonzero after column pass 7, or a cut decode) comes from the nonzero tree of ``cgf_itr``, which holds the syndromes.
+``cgf_rvt`` also checks every flip against the array before it reaches the bitmap: virtual zeros, component lengths and the padding of the 1024 by 1024 tile grid. A flip out of bounds is dropped and sets the sticky status ``sts_flip_oob``, which the register file shows as ``STATUS.FLIP_OOB`` and raises as an interrupt, and an assertion fires in simulation. The uncorrectable flag (a syndrome nonzero after column pass 7, or a cut decode) comes from the nonzero tree of ``cgf_itr``, which holds the syndromes, and ``cgf_core`` adds the dead-pattern flag of ``cgf_rvt`` for a decoded block.
 
 The C model implements the same rule set. Its step-by-step form is in the section "Reverting rules" of the model page (``doc/model.rst``), and the two pages must stay consistent.
 

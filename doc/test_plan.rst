@@ -50,7 +50,7 @@ C reference model
      - ``revert-table`` (outside CI)
      - runs, the default rules gain over no reverting at seven iterations
    * - Dead 4x4 patterns
-     - 200 seeded 4x4 patterns: each outcome falls in the class its row and column decodes predict, with its count of wrong bits, and every pattern is flagged with reverting on. The three case files of the top-level tests end flagged or corrected as expected with reverting on and off, which ``test-model`` also checks.
+     - 200 seeded 4x4 patterns: each outcome falls in the class its row and column decodes predict, with its count of wrong bits, and every pattern is flagged with reverting on. The same patterns on their seeded blocks of background errors at 1e-3 and 3.76e-3 end flagged or corrected, never on a wrong codeword without a flag, and none of the 2,000 seeded blocks at 3.76e-3 is flagged. The four case files of the top-level tests end flagged or corrected as expected with reverting on and off, which ``test-model`` also checks.
      - ``dead-4x4`` (outside CI)
      - passing
 
@@ -305,7 +305,7 @@ cgf_rvt
      - Target
      - Status
    * - Seeded blocks
-     - The state above on blocks 0 and 1 of base seed 1 at 3.0e-3, 3.4e-3, 3.76e-3, 4.0e-3, 4.2e-3 and 4.4e-3 (``RVT_BLOCKS`` blocks per BER), a 4x4 dead pattern, which must be flagged, and four errors in row 0 from column 154 on, which the row decode rejects and the columns must correct. The run must see undos, vetoes, records and a record read and write in one cycle. Block done exactly 1,184 cycles after ``syn_hand_c`` on every block.
+     - The state above on blocks 0 and 1 of base seed 1 at 3.0e-3, 3.4e-3, 3.76e-3, 4.0e-3, 4.2e-3 and 4.4e-3 (``RVT_BLOCKS`` blocks per BER), a 4x4 dead pattern, which must be flagged, four errors in row 0 from column 154 on, which the row decode rejects and the columns must correct, and three 4x4 patterns on their seeded blocks of background errors (patterns 97 and 121 at 3.76e-3, 184 at 1e-3), which only the dead-pattern flag may flag. The flag is compared with the model's finds at every half-pass boundary and at the end, and the three blocks must be the only ones it flags. The run must see undos, vetoes, records and a record read and write in one cycle. Block done exactly 1,184 cycles after ``syn_hand_c`` on every block.
      - ``test-rvt``
      - passing
    * - Cut and reset
@@ -317,7 +317,7 @@ cgf_rvt
      - ``test-rvt``
      - passing
    * - Reduced build
-     - ``cgf_rvt`` alone at ``CGF_SMALL``, driven with the announcement, result, flip and done streams at their interface cycles. Results are random (30% of rows and 15% of columns fail, the others find 0 to 3 errors at distinct positions). A reference in the testbench applies the rules of the interface page (rows zero at load, marks, clean snapshot, records, undos, vetoes, bounds) and gives the expected undo, veto and ``sts_flip_oob`` outputs in every cycle and the bounds map of every flip matrix. Before every column pass and after every block it also compares the row vectors and the record store words. Eight blocks with a cut in column pass 3 and a reset in row pass 3. The run must see marks, records, undos and vetoes. The elaborated netlist has no latch or loop.
+     - ``cgf_rvt`` alone at ``CGF_SMALL``, driven with the announcement, result, flip and done streams at their interface cycles. Results are random (30% of rows and 15% of columns fail, the others find 0 to 3 errors at distinct positions). A reference in the testbench applies the rules of the interface page (rows zero at load, marks, clean snapshot, records, undos, vetoes, bounds, the dead-pattern flag) and gives the expected undo, veto and ``sts_flip_oob`` outputs in every cycle and the bounds map of every flip matrix. Before every column pass and after every block it also compares the row vectors, the quiet, hit and mixed vectors, the dead-pattern flag and the record store words. The run must see three-flip lanes onto quiet crossings and groups that find a dead pattern. Eight blocks with a cut in column pass 3 and a reset in row pass 3. The run must see marks, records, undos and vetoes. The elaborated netlist has no latch or loop.
      - ``test-rvt-small``
      - passing
 
