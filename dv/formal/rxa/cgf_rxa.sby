@@ -1,0 +1,32 @@
+[tasks]
+frame
+mode
+
+[options]
+mode prove
+frame: depth 4
+mode: depth 4
+timeout 150
+
+[engines]
+smtbmc yices
+
+[script]
+frame: read_slang -I. cgf_scr_key.v cgf_rxa_scr.v cgf_rxa_fas.v cgf_rxa_unpack.v cgf_rxa_mode.v cgf_rxa.v cgf_rxa_fv.sv --top cgf_rxa_fv
+frame: hierarchy -top cgf_rxa_fv
+frame: proc
+frame: cutpoint cgf_rxa_fas/w:hunt_hit cgf_rxa_fas/w:fas_wrong
+mode: read_slang -I. cgf_rxa_mode.v cgf_rxa_mode_fv.sv --top cgf_rxa_mode_fv
+frame: prep -top cgf_rxa_fv
+mode: prep -top cgf_rxa_mode_fv
+
+[files]
+rtl/include/cgf_frame.vh
+rtl/scr/cgf_scr_key.v
+rtl/rxa/cgf_rxa_scr.v
+rtl/rxa/cgf_rxa_fas.v
+rtl/rxa/cgf_rxa_unpack.v
+rtl/rxa/cgf_rxa_mode.v
+rtl/rxa/cgf_rxa.v
+dv/formal/rxa/cgf_rxa_fv.sv
+dv/formal/rxa/cgf_rxa_mode_fv.sv
