@@ -1,6 +1,7 @@
 // APB4 protocol, interrupt and reset sequencing assertions for cgf_csr
 module cgf_csr_chk (
     input logic clk,
+    input logic rst_n,
     input logic presetn,
     input logic psel,
     input logic penable,
@@ -21,6 +22,12 @@ module cgf_csr_chk (
     input logic dp_run,
     input logic dp_hold,
     input logic fec_commit,
+    input logic fec_mode,
+    input logic [5:0] fec_lead,
+    input logic fec_bypass,
+    input logic [12:0] event_on,
+    input logic [31:0] scratch,
+    input logic [6:0] fec_ctrl,
     input logic [527:0] controls
 );
 
@@ -63,7 +70,47 @@ module cgf_csr_chk (
   a_ready_out_of_reset :
   assert property (@(posedge clk) disable iff (!both_rst_n) reg_rst_n && !reg_hold |-> pready);
 
+  // Ready from cycle 3 after presetn rises to cycle 1 after it falls, counting the edge that
+  // first samples the change as edge 1. Both inputs low restart the count.
+  logic [2:0] reg_seen;
+  wire any_n = rst_n | presetn;
+
+  always_ff @(posedge clk or negedge any_n) begin
+    if (!any_n) reg_seen <= '0;
+    else reg_seen <= {reg_seen[1:0], presetn};
+  end
+
+  a_ready_cycles :
+  assert property (@(posedge clk) pready == (reg_seen[1] && reg_seen[2]));
+
+  // Accepted transfers
+  wire accepted_write = access && pready && pwrite && !pslverr;
+  wire [31:0] lanes = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [12:0] w1c = accepted_write && paddr[11:2] == 10'd36 ? pwdata[12:0] & lanes[12:0] : '0;
+  wire commit_write = accepted_write && paddr[11:2] == 10'd3 && pstrb[0] && pwdata[0];
+  wire ctrl_write = accepted_write && paddr[11:2] == 10'd2 && pstrb[2];
+
+  a_nothing_taken :
+  assert property (@(posedge clk) disable iff (!reg_rst_n)
+      !(access && pready) |=> $stable(scratch) && $stable(fec_ctrl));
+
+  // Mode and lead move only with the commit pulse, bypass with its FEC_CTRL write
+  a_commit_source :
+  assert property (@(posedge clk) disable iff (!both_rst_n) fec_commit |-> $past(commit_write));
+
+  a_mode_with_commit :
+  assert property (@(posedge clk) disable iff (!both_rst_n)
+      !fec_commit |-> $stable({fec_mode, fec_lead}));
+
+  a_bypass_write :
+  assert property (@(posedge clk) disable iff (!both_rst_n)
+      $past(both_rst_n) |-> fec_bypass == ($past(ctrl_write) ? $past(pwdata[16]) : $past(fec_bypass)));
+
   // Interrupt
+  a_status_rule :
+  assert property (@(posedge clk) disable iff (!reg_rst_n)
+      $past(reg_rst_n) |-> int_status == (($past(int_status) & ~$past(w1c)) | $past(event_on)));
+
   a_irq_follows_status :
   assert property (@(posedge clk) disable iff (!reg_rst_n) ##1 irq == $past(
       |(int_status & int_enable)
@@ -95,6 +142,7 @@ endmodule
 
 bind cgf_csr cgf_csr_chk u_csr_chk (
     .clk       (clk),
+    .rst_n     (rst_n),
     .presetn   (presetn),
     .psel      (psel),
     .penable   (penable),
@@ -115,5 +163,11 @@ bind cgf_csr cgf_csr_chk u_csr_chk (
     .dp_run    (csr_dp_run),
     .dp_hold   (csr_dp_hold),
     .fec_commit(csr_fec_commit),
+    .fec_mode  (csr_fec_mode),
+    .fec_lead  (csr_fec_lead),
+    .fec_bypass(csr_fec_bypass),
+    .event_on  (csr_event_on),
+    .scratch   (csr_scratch_q),
+    .fec_ctrl  ({csr_fec_mode_q, csr_fec_lead_q}),
     .controls  ({csr_inj_mask, csr_inj_rand_thr})
 );
