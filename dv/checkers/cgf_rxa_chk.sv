@@ -1,5 +1,7 @@
 // Frame aligner checker, bound into every cgf_rxa
-module cgf_rxa_chk (
+module cgf_rxa_chk #(
+    parameter int LOF_FRAMES = 2568
+) (
     input logic clk,
     input logic rst_n,
     input logic rx_line_valid,
@@ -11,7 +13,19 @@ module cgf_rxa_chk (
     input logic [6:0] rxa_par_index,
     input logic [1:0] rxa_par_slot,
     input logic rxa_par_last,
-    input logic skid_overrun
+    input logic skid_overrun,
+    input logic word_s2,
+    input logic word_s3,
+    input logic hunt_hit,
+    input logic [5:0] fas_wrong,
+    input logic sync_s3,
+    input logic sts_oof,
+    input logic sts_lof,
+    input logic mode_rst_n,
+    input logic blk_start,
+    input logic cfg_fec_bypass,
+    input logic info_bypass,
+    input logic sts_fec_mode_rx
 );
 
   `include "cgf_frame.vh"
@@ -63,9 +77,105 @@ module cgf_rxa_chk (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && started_q |-> !rxa_first && !rxa_info_valid && !rxa_par_valid);
 
+  // Frame state from the hunt hits and the wrong FAS bits at the locked position
+  localparam logic [1:0] HUNT = 2'd0;
+  localparam logic [1:0] PRESYNC = 2'd1;
+  localparam logic [1:0] SYNC = 2'd2;
+  localparam logic [7:0] WORD_LAST = 8'(CGF_FRAME_WORDS - 1);
+
+  logic [1:0] state_q;
+  logic [2:0] bad_q;
+  logic [7:0] word_q;
+  wire [7:0] word_next = word_q == WORD_LAST ? 8'd0 : word_q + 8'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= HUNT;
+      bad_q   <= '0;
+      word_q  <= WORD_LAST;
+    end else if (word_s2) begin
+      word_q <= word_next;
+      if (state_q == HUNT) begin
+        if (hunt_hit) begin
+          state_q <= PRESYNC;
+          word_q  <= 8'd0;
+        end
+      end else if (word_next == 8'd0) begin
+        if (state_q == PRESYNC) begin
+          state_q <= fas_wrong == '0 ? SYNC : HUNT;
+          bad_q   <= '0;
+        end else if (fas_wrong <= 6'(CGF_FAS_TOL)) begin
+          bad_q <= '0;
+        end else if (bad_q == 3'd4) begin
+          state_q <= HUNT;
+          bad_q   <= '0;
+        end else begin
+          bad_q <= bad_q + 3'd1;
+        end
+      end
+    end
+  end
+
+  // OOF and LOF, from the runs of frames out of frame and in frame
+  logic oof_q;
+  logic lof_q;
+  int out_run_q;
+  int in_run_q;
+  wire in_frame = state_q == SYNC;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oof_q     <= 1'b1;
+      lof_q     <= 1'b0;
+      out_run_q <= 0;
+      in_run_q  <= 0;
+    end else if (word_s3) begin
+      oof_q <= !in_frame;
+      if (word_q == 8'd0) begin
+        out_run_q <= in_frame ? 0 : out_run_q + 1;
+        in_run_q  <= in_frame ? in_run_q + 1 : 0;
+        if (!lof_q && !in_frame && out_run_q == LOF_FRAMES - 1) begin
+          lof_q    <= 1'b1;
+          in_run_q <= 0;
+        end
+        if (lof_q && in_frame && in_run_q == LOF_FRAMES - 1) begin
+          lof_q     <= 1'b0;
+          out_run_q <= 0;
+        end
+      end
+    end
+  end
+
+  a_frame_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_s3 == in_frame);
+  a_oof :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_oof == oof_q);
+  a_lof :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_lof == lof_q);
+
+  // Receive mode and bypass move only at a block start
+  logic bypass_q;
+
+  always_ff @(posedge clk or negedge mode_rst_n) begin
+    if (!mode_rst_n) bypass_q <= 1'b0;
+    else if (blk_start) bypass_q <= cfg_fec_bypass;
+  end
+
+  a_mode_at_start :
+  assert property (@(posedge clk) disable iff (!mode_rst_n)
+      $past(mode_rst_n) && !$past(blk_start) |-> $stable(sts_fec_mode_rx));
+  a_bypass_start :
+  assert property (@(posedge clk) disable iff (!mode_rst_n)
+      blk_start |-> info_bypass == cfg_fec_bypass);
+  a_bypass_held :
+  assert property (@(posedge clk) disable iff (!mode_rst_n)
+      !blk_start |-> info_bypass == bypass_q);
+
 endmodule
 
-bind cgf_rxa cgf_rxa_chk u_rxa_chk (
+bind cgf_rxa cgf_rxa_chk #(
+    .LOF_FRAMES(CGF_LOF_FRAMES)
+) u_rxa_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .rx_line_valid (rx_line_valid),
@@ -77,5 +187,17 @@ bind cgf_rxa cgf_rxa_chk u_rxa_chk (
     .rxa_par_index (rxa_par_index),
     .rxa_par_slot  (rxa_par_slot),
     .rxa_par_last  (rxa_par_last),
-    .skid_overrun  (rxa_skid_overrun)
+    .skid_overrun  (rxa_skid_overrun),
+    .word_s2       (u_fas.rxa_valid_s2),
+    .word_s3       (rxa_valid_s3),
+    .hunt_hit      (u_fas.hunt_hit),
+    .fas_wrong     (u_fas.fas_wrong),
+    .sync_s3       (rxa_sync_s3),
+    .sts_oof       (sts_oof),
+    .sts_lof       (sts_lof),
+    .mode_rst_n    (mode_rst_n),
+    .blk_start     (u_mode.blk_start),
+    .cfg_fec_bypass(cfg_fec_bypass),
+    .info_bypass   (u_mode.mode_tag_bypass),
+    .sts_fec_mode_rx(sts_fec_mode_rx)
 );
