@@ -1,30 +1,25 @@
 [tasks]
 control
 explain
-degree
 locate
 
 [options]
 control: mode prove
 explain: mode bmc
-degree: mode bmc
 locate: mode bmc
 depth 10
 explain: skip 9
-degree: skip 9
 locate: skip 9
-timeout 300
+timeout 400
 
 [engines]
 control: abc pdr
 explain: smtbmc yices
-degree: smtbmc yices
 locate: smtbmc yices
 
 [script]
 control: read_slang -D CGF_SMALL -D FV_CONTROL -I. cgf_bch_solver.v cgf_bch_fv.sv --top cgf_bch_fv
 explain: read_slang -D CGF_SMALL -D FV_FREE -I. cgf_bch_solver.v cgf_bch_fv.sv --top cgf_bch_fv
-degree: read_slang -D CGF_SMALL -D FV_DEGREE -I. cgf_bch_solver.v cgf_bch_fv.sv --top cgf_bch_fv
 locate: read_slang -D CGF_SMALL -D FV_LOCATE -I. cgf_bch_solver.v cgf_bch_fv.sv --top cgf_bch_fv
 prep -top cgf_bch_fv
 

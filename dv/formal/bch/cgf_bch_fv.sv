@@ -58,6 +58,18 @@ module cgf_bch_fv (
     return {fv_mul(fv_mul(x2, x2), x), fv_mul(x2, x), x};
   endfunction
 
+  // Syndromes of single errors and inverses, tabulated at elaboration from the functions above
+  function automatic logic [31:0][14:0] fv_syn_table();
+    for (int d = 0; d < 32; d++) fv_syn_table[d] = fv_syn(5'(d));
+  endfunction
+
+  function automatic logic [31:0][4:0] fv_inv_table();
+    for (int x = 0; x < 32; x++) fv_inv_table[x] = fv_inv(5'(x));
+  endfunction
+
+  localparam logic [31:0][14:0] SYN_TABLE = fv_syn_table();
+  localparam logic [31:0][4:0] INV_TABLE = fv_inv_table();
+
   // Locator degree by Peterson's method, 4 when no locator of degree 3 or less fits
   function automatic logic [2:0] fv_locator_degree(input logic [14:0] s);
     logic [4:0] s1;
@@ -74,7 +86,7 @@ module cgf_bch_fv (
     d    = fv_mul(s1sq, s1) ^ s3;
     if (s == '0) return 3'd0;
     if (d == '0) return (s1 != '0 && s5 == fv_mul(fv_mul(s1sq, s1sq), s1)) ? 3'd1 : 3'd4;
-    sigma2 = fv_mul(fv_mul(s1sq, s3) ^ s5, fv_inv(d));
+    sigma2 = fv_mul(fv_mul(s1sq, s3) ^ s5, INV_TABLE[d]);
     sigma3 = d ^ fv_mul(s1, sigma2);
     return sigma3 != '0 ? 3'd3 : 3'd2;
   endfunction
@@ -82,9 +94,6 @@ module cgf_bch_fv (
   // Input pattern
   // Up to three distinct degrees at or below the length. The free task takes any syndrome word.
 `ifdef FV_FREE
-  always_comb assume (in_free);
-`endif
-`ifdef FV_DEGREE
   always_comb assume (in_free);
 `endif
 `ifdef FV_LOCATE
@@ -100,8 +109,8 @@ module cgf_bch_fv (
     if (in_weight > 2'd2) assume (in_pos2 <= pos_max && in_pos1 < in_pos2);
   end
 
-  wire [14:0] pattern_syn = (in_weight > 2'd0 ? fv_syn(in_pos0) : 15'd0) ^
-      (in_weight > 2'd1 ? fv_syn(in_pos1) : 15'd0) ^ (in_weight > 2'd2 ? fv_syn(in_pos2) : 15'd0);
+  wire [14:0] pattern_syn = (in_weight > 2'd0 ? SYN_TABLE[in_pos0] : 15'd0) ^
+      (in_weight > 2'd1 ? SYN_TABLE[in_pos1] : 15'd0) ^ (in_weight > 2'd2 ? SYN_TABLE[in_pos2] : 15'd0);
   wire [14:0] syn = in_free ? in_free_syn : pattern_syn;
 
   wire [14:0] expect_deg = {
@@ -158,8 +167,8 @@ module cgf_bch_fv (
   wire [4:0] deg0 = sol_out_deg[4:0];
   wire [4:0] deg1 = sol_out_deg[9:5];
   wire [4:0] deg2 = sol_out_deg[14:10];
-  wire [14:0] found_syn = (sol_out_nerr > 2'd0 ? fv_syn(deg0) : 15'd0) ^
-      (sol_out_nerr > 2'd1 ? fv_syn(deg1) : 15'd0) ^ (sol_out_nerr > 2'd2 ? fv_syn(deg2) : 15'd0);
+  wire [14:0] found_syn = (sol_out_nerr > 2'd0 ? SYN_TABLE[deg0] : 15'd0) ^
+      (sol_out_nerr > 2'd1 ? SYN_TABLE[deg1] : 15'd0) ^ (sol_out_nerr > 2'd2 ? SYN_TABLE[deg2] : 15'd0);
 
   // Checked in the cycle of the result, so that the last step of a bounded run counts
   always_comb begin
@@ -183,12 +192,12 @@ module cgf_bch_fv (
       a_increasing : assert (!(sol_out_valid && !sol_out_fail) ||
                              ((sol_out_nerr < 2'd2 || deg0 < deg1) &&
                               (sol_out_nerr < 2'd3 || deg1 < deg2) &&
+                              (sol_out_nerr < 2'd1 || deg0 <= 5'd30) &&
+                              (sol_out_nerr < 2'd2 || deg1 <= 5'd30) &&
                               (sol_out_nerr < 2'd3 || deg2 <= 5'd30)));
 `endif
 `ifdef FV_FREE
       a_explains : assert (!(sol_out_valid && !sol_out_fail) || found_syn == was_syn);
-`endif
-`ifdef FV_DEGREE
       a_degree : assert (!(sol_out_valid && !sol_out_fail) ||
                          {1'b0, sol_out_nerr} == fv_locator_degree(was_syn));
 `endif
