@@ -711,6 +711,78 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - Mode change in each direction, vote with errored announcements
      - test-top mode-change
 
+Formal proofs
+-------------
+
+The proofs run SymbiYosys on the reduced build (``CGF_SMALL``, GF(2^5) with x^5+x^2+1), reading the RTL and a harness in ``dv/formal/<unit>`` through ``read_slang``. A harness drives the unit from free inputs, computes what the interface page or the specification says should happen with its own logic, and states each property as an immediate assertion of one expression. The bound checker of the unit carries the same property as concurrent SVA, so it also runs in Verilator in the unit and top tests. A task passes only when its sby status is PASS, and a failed, undecided or timed-out task fails its make target.
+
+The solver lane of ``cgf_bch`` has no feedback, so its result depends only on the one syndrome word that entered it eight cycles earlier. The two algebraic tasks are therefore bounded runs that check the result of a free input word after the reset, at depth 10. In ``locate`` the harness places up to three distinct errors at or below a free length (in increasing order, because the syndrome does not depend on the order), computes S1, S3 and S5 with a shift-and-add multiplier of its own, and expects exactly that pattern back. In ``explain`` the syndrome and the length are free, and every success must name positions within the length whose syndrome is the input, with as many errors as the degree of the Peterson locator that the harness computes. The proofs cover one lane, since the 4 lanes of the reduced ``cgf_bch`` are copies of it.
+
+``cgf_rxa`` is too wide for a solver at the line word, so its FAS compare is cut. The sby script puts a cut point on the hunt hit and on the count of wrong FAS bits at the locked position, which leaves free frame-level inputs in every cycle, and the harness follows hunt, presync, sync, OOF and LOF by counting words and frames. LOF runs at the default of 2,568 frames, because the proof is by induction and does not have to reach the count. The receive mode and bypass are proved on ``cgf_rxa_mode`` alone, with free info word tags.
+
+The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request held while ``pready`` is low, ``pstrb`` zero on a read) and the power-up rule that both resets are low together for three clocks. Its main task also assumes that each reset input, once low, stays low for at least three clocks. Reset cycles are counted as on the interface page, with the edge that first samples a change as edge 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 10 8 8
+
+   * - Proof
+     - Properties
+     - Depth
+     - Engine
+     - CPU time
+     - Make target
+   * - ``cgf_bch`` control
+     - Output valid exactly eight cycles after the input, outputs zero while not valid, a failure reports nothing, entries beyond the error count are zero, no reported degree above the length or above 30, degrees strictly increasing
+     - unbounded
+     - abc pdr
+     - 28 s
+     - ``formal-bch``
+   * - ``cgf_bch`` locate
+     - Every pattern of weight 0 to 3 within the length is located exactly (no failure, its weight, its sorted degrees)
+     - bounded, 10 cycles
+     - smtbmc yices
+     - 25 s
+     - ``formal-bch``
+   * - ``cgf_bch`` explain
+     - For any syndrome and length, a success names positions whose syndrome is the input, with as many errors as the locator degree
+     - bounded, 10 cycles
+     - smtbmc yices
+     - 31 s
+     - ``formal-bch``
+   * - ``cgf_csr`` main
+     - ``pready`` high exactly from cycle 3 after ``presetn`` rises to cycle 1 after it falls, register reset from cycle 3 to cycle 3, ``pslverr`` only in an accepted access, read data zero outside an accepted read, no register written outside an accepted access, a write of ``SCRATCH`` takes its byte lanes. Each ``INT_STATUS`` bit is the old bit, cleared by a write of 1, or the event, with the events and the samples of the datapath modelled from the interface page (an event wins over a clear in the same cycle, no event while either reset is held), and ``irq`` follows one cycle later. ``csr_fec_mode`` and ``csr_fec_lead`` move only with ``csr_fec_commit``, which follows an accepted commit, ``csr_fec_bypass`` follows ``FEC_CTRL.BYPASS`` from the cycle after the access, and no commit reaches a datapath in reset.
+     - unbounded (induction, 12)
+     - smtbmc yices
+     - 7 s
+     - ``formal-csr``
+   * - ``cgf_csr`` pulse
+     - With ``rst_n`` pulses of any width, the datapath is never in reset while the register side samples it, and no commit reaches it in reset. Fails, see below.
+     - unbounded (induction, 12)
+     - smtbmc yices
+     - 2 s (fails)
+     - ``formal-csr``
+   * - ``cgf_rxa`` frame
+     - Frame position, state and errored-FAS count equal the reference. Sync one frame after a hunt hit when that FAS is exact, hunt otherwise, hunt at the fifth FAS in a row with more than two wrong bits, ``sts_oof`` one cycle after the state, ``sts_lof`` set after 2,568 frame starts out of frame in a row and cleared after 2,568 in frame.
+     - unbounded (induction, 4)
+     - smtbmc yices
+     - 7 s
+     - ``formal-rxa``
+   * - ``cgf_rxa`` mode
+     - ``sts_fec_mode_rx`` changes only in the cycle after a block start, the mode tag of other words is the active mode, and the bypass tag is ``cfg_fec_bypass`` at a block start and the bypass taken there on every other word
+     - unbounded (induction, 4)
+     - smtbmc yices
+     - 1 s
+     - ``formal-rxa``
+
+The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. Each task has a wall-clock timeout of 600 seconds for ``cgf_bch`` and 300 for the others.
+
+The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
+
+Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
+
+The ``pulse`` task fails on the RTL and is kept as a known issue. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 leaves the datapath in reset in cycle 8 while ``csr_dp_hold`` is low, so the register side samples a datapath in reset. The hold is taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changes again within three clocks opens the hold early. The interface page sets no minimum width for ``rst_n`` alone.
+
 Make targets
 ------------
 

@@ -10,7 +10,7 @@ locate: mode bmc
 depth 10
 explain: skip 9
 locate: skip 9
-timeout 400
+timeout 600
 
 [engines]
 control: abc pdr

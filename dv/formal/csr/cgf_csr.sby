@@ -6,7 +6,7 @@ pulse
 mode prove
 main: depth 12
 pulse: depth 12
-timeout 150
+timeout 300
 
 [engines]
 main: smtbmc yices
