@@ -751,7 +751,7 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - 31 s
      - ``formal-bch``
    * - ``cgf_csr`` main
-     - ``pready`` high exactly from cycle 3 after ``presetn`` rises to cycle 1 after it falls, register reset from cycle 3 to cycle 3, ``pslverr`` only in an accepted access, read data zero outside an accepted read, no register written outside an accepted access, a write of ``SCRATCH`` takes its byte lanes. Each ``INT_STATUS`` bit is the old bit, cleared by a write of 1, or the event, with the events and the samples of the datapath modelled from the interface page (an event wins over a clear in the same cycle, no event while either reset is held), and ``irq`` follows one cycle later. ``csr_fec_mode`` and ``csr_fec_lead`` move only with ``csr_fec_commit``, which follows an accepted commit, ``csr_fec_bypass`` follows ``FEC_CTRL.BYPASS`` from the cycle after the access, and no commit reaches a datapath in reset.
+     - ``pready`` high exactly from cycle 3 after ``presetn`` rises to cycle 1 after it falls, the register side in reset from cycle 3 after ``presetn`` falls until cycle 3 after it rises, ``pslverr`` only in an accepted access, read data zero outside an accepted read, no register written outside an accepted access, a write of ``SCRATCH`` takes its byte lanes. Each ``INT_STATUS`` bit is the old bit, cleared by a write of 1, or the event, with the events and the samples of the datapath modelled from the interface page (an event wins over a clear in the same cycle, no event while either reset is held), and ``irq`` follows one cycle later. ``csr_fec_mode`` and ``csr_fec_lead`` move only with ``csr_fec_commit``, which follows an accepted commit, ``csr_fec_bypass`` follows ``FEC_CTRL.BYPASS`` from the cycle after the access, and no commit reaches a datapath in reset.
      - unbounded (induction, 12)
      - smtbmc yices
      - 7 s
