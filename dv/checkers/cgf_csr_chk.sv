@@ -91,25 +91,43 @@ module cgf_csr_chk (
   wire ctrl_write = accepted_write && paddr[11:2] == 10'd2 && pstrb[2];
 
   a_nothing_taken :
-  assert property (@(posedge clk) disable iff (!reg_rst_n)
-      !(access && pready) |=> $stable(scratch) && $stable(fec_ctrl));
+  assert property (@(posedge clk) disable iff (!reg_rst_n) !(access && pready) |=> $stable(
+      scratch
+  ) && $stable(
+      fec_ctrl
+  ));
 
   // Mode and lead move only with the commit pulse, bypass with its FEC_CTRL write
   a_commit_source :
   assert property (@(posedge clk) disable iff (!both_rst_n) fec_commit |-> $past(commit_write));
 
   a_mode_with_commit :
-  assert property (@(posedge clk) disable iff (!both_rst_n)
-      !fec_commit |-> $stable({fec_mode, fec_lead}));
+  assert property (@(posedge clk) disable iff (!both_rst_n) !fec_commit |-> $stable(
+      {fec_mode, fec_lead}
+  ));
 
   a_bypass_write :
-  assert property (@(posedge clk) disable iff (!both_rst_n)
-      $past(both_rst_n) |-> fec_bypass == ($past(ctrl_write) ? $past(pwdata[16]) : $past(fec_bypass)));
+  assert property (@(posedge clk) disable iff (!both_rst_n) $past(
+      both_rst_n
+  ) |-> fec_bypass == ($past(
+      ctrl_write
+  ) ? $past(
+      pwdata[16]
+  ) : $past(
+      fec_bypass
+  )));
 
   // Interrupt
   a_status_rule :
-  assert property (@(posedge clk) disable iff (!reg_rst_n)
-      $past(reg_rst_n) |-> int_status == (($past(int_status) & ~$past(w1c)) | $past(event_on)));
+  assert property (@(posedge clk) disable iff (!reg_rst_n) $past(
+      reg_rst_n
+  ) |-> int_status == (($past(
+      int_status
+  ) & ~$past(
+      w1c
+  )) | $past(
+      event_on
+  )));
 
   a_irq_follows_status :
   assert property (@(posedge clk) disable iff (!reg_rst_n) ##1 irq == $past(

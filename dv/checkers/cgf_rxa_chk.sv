@@ -86,7 +86,7 @@ module cgf_rxa_chk #(
   logic [1:0] state_q;
   logic [2:0] bad_q;
   logic [7:0] word_q;
-  wire [7:0] word_next = word_q == WORD_LAST ? 8'd0 : word_q + 8'd1;
+  wire  [7:0] word_next = word_q == WORD_LAST ? 8'd0 : word_q + 8'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,9 +119,9 @@ module cgf_rxa_chk #(
   // OOF and LOF, from the runs of frames out of frame and in frame
   logic oof_q;
   logic lof_q;
-  int out_run_q;
-  int in_run_q;
-  wire in_frame = state_q == SYNC;
+  int   out_run_q;
+  int   in_run_q;
+  wire  in_frame = state_q == SYNC;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,42 +162,46 @@ module cgf_rxa_chk #(
   end
 
   a_mode_at_start :
-  assert property (@(posedge clk) disable iff (!mode_rst_n)
-      $past(mode_rst_n) && !$past(blk_start) |-> $stable(sts_fec_mode_rx));
+  assert property (@(posedge clk) disable iff (!mode_rst_n) $past(
+      mode_rst_n
+  ) && !$past(
+      blk_start
+  ) |-> $stable(
+      sts_fec_mode_rx
+  ));
   a_bypass_start :
   assert property (@(posedge clk) disable iff (!mode_rst_n)
       blk_start |-> info_bypass == cfg_fec_bypass);
   a_bypass_held :
-  assert property (@(posedge clk) disable iff (!mode_rst_n)
-      !blk_start |-> info_bypass == bypass_q);
+  assert property (@(posedge clk) disable iff (!mode_rst_n) !blk_start |-> info_bypass == bypass_q);
 
 endmodule
 
 bind cgf_rxa cgf_rxa_chk #(
     .LOF_FRAMES(CGF_LOF_FRAMES)
 ) u_rxa_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .rx_line_valid (rx_line_valid),
-    .rxa_first     (rxa_first),
-    .rxa_info_valid(rxa_info_valid),
-    .rxa_info_index(rxa_info_index),
-    .rxa_info_slot (rxa_info_slot),
-    .rxa_par_valid (rxa_par_valid),
-    .rxa_par_index (rxa_par_index),
-    .rxa_par_slot  (rxa_par_slot),
-    .rxa_par_last  (rxa_par_last),
-    .skid_overrun  (rxa_skid_overrun),
-    .word_s2       (u_fas.rxa_valid_s2),
-    .word_s3       (rxa_valid_s3),
-    .hunt_hit      (u_fas.hunt_hit),
-    .fas_wrong     (u_fas.fas_wrong),
-    .sync_s3       (rxa_sync_s3),
-    .sts_oof       (sts_oof),
-    .sts_lof       (sts_lof),
-    .mode_rst_n    (mode_rst_n),
-    .blk_start     (u_mode.blk_start),
-    .cfg_fec_bypass(cfg_fec_bypass),
-    .info_bypass   (u_mode.mode_tag_bypass),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rx_line_valid  (rx_line_valid),
+    .rxa_first      (rxa_first),
+    .rxa_info_valid (rxa_info_valid),
+    .rxa_info_index (rxa_info_index),
+    .rxa_info_slot  (rxa_info_slot),
+    .rxa_par_valid  (rxa_par_valid),
+    .rxa_par_index  (rxa_par_index),
+    .rxa_par_slot   (rxa_par_slot),
+    .rxa_par_last   (rxa_par_last),
+    .skid_overrun   (rxa_skid_overrun),
+    .word_s2        (u_fas.rxa_valid_s2),
+    .word_s3        (rxa_valid_s3),
+    .hunt_hit       (u_fas.hunt_hit),
+    .fas_wrong      (u_fas.fas_wrong),
+    .sync_s3        (rxa_sync_s3),
+    .sts_oof        (sts_oof),
+    .sts_lof        (sts_lof),
+    .mode_rst_n     (mode_rst_n),
+    .blk_start      (u_mode.blk_start),
+    .cfg_fec_bypass (cfg_fec_bypass),
+    .info_bypass    (u_mode.mode_tag_bypass),
     .sts_fec_mode_rx(sts_fec_mode_rx)
 );

@@ -179,17 +179,20 @@ module cgf_bch_fv (
 `endif
 `ifdef FV_LOCATE
       // Every pattern of weight 3 or less within the length is found exactly
-      a_located : assert (!(sol_out_valid && !was_free) ||
+      a_located :
+      assert (!(sol_out_valid && !was_free) ||
                           (!sol_out_fail && sol_out_nerr == was_weight && sol_out_deg == was_deg));
 
 `endif
 `ifdef FV_CONTROL
       // No result outside the length, and every result explains the syndrome
-      a_in_length : assert (!(sol_out_valid && !sol_out_fail) ||
+      a_in_length :
+      assert (!(sol_out_valid && !sol_out_fail) ||
                             ((sol_out_nerr < 2'd1 || deg0 <= was_len) &&
                              (sol_out_nerr < 2'd2 || deg1 <= was_len) &&
                              (sol_out_nerr < 2'd3 || deg2 <= was_len)));
-      a_increasing : assert (!(sol_out_valid && !sol_out_fail) ||
+      a_increasing :
+      assert (!(sol_out_valid && !sol_out_fail) ||
                              ((sol_out_nerr < 2'd2 || deg0 < deg1) &&
                               (sol_out_nerr < 2'd3 || deg1 < deg2) &&
                               (sol_out_nerr < 2'd1 || deg0 <= 5'd30) &&
@@ -198,18 +201,21 @@ module cgf_bch_fv (
 `endif
 `ifdef FV_FREE
       a_explains : assert (!(sol_out_valid && !sol_out_fail) || found_syn == was_syn);
-      a_degree : assert (!(sol_out_valid && !sol_out_fail) ||
-                         {1'b0, sol_out_nerr} == fv_locator_degree(was_syn));
+      a_degree :
+      assert (!(sol_out_valid && !sol_out_fail) || {1'b0, sol_out_nerr} == fv_locator_degree(
+          was_syn
+      ));
 `endif
 `ifdef FV_CONTROL
-      a_unused_zero : assert (!sol_out_valid ||
+      a_unused_zero :
+      assert (!sol_out_valid ||
                               ((sol_out_nerr > 2'd0 || deg0 == '0) &&
                                (sol_out_nerr > 2'd1 || deg1 == '0) &&
                                (sol_out_nerr > 2'd2 || deg2 == '0)));
-      a_fail_empty : assert (!(sol_out_valid && sol_out_fail) ||
-                             (sol_out_nerr == '0 && sol_out_deg == '0));
-      a_idle_zero : assert (sol_out_valid || (!sol_out_fail && sol_out_nerr == '0 &&
-                                              sol_out_deg == '0));
+      a_fail_empty :
+      assert (!(sol_out_valid && sol_out_fail) || (sol_out_nerr == '0 && sol_out_deg == '0));
+      a_idle_zero :
+      assert (sol_out_valid || (!sol_out_fail && sol_out_nerr == '0 && sol_out_deg == '0));
 `endif
     end
   end

@@ -171,7 +171,8 @@ module cgf_csr_fv (
   always_comb begin
     if (penable) assume (psel);
     if (psel && !pwrite) assume (pstrb == 4'd0);
-    if (!init && (setup_q || wait_q)) assume (access && {paddr, pwrite, pwdata, pstrb} == request_q);
+    if (!init && (setup_q || wait_q))
+      assume (access && {paddr, pwrite, pwdata, pstrb} == request_q);
     if (!init && done_q) assume (!penable);
     if (!init && !setup_q && !wait_q) assume (!penable);
   end
@@ -196,8 +197,19 @@ module cgf_csr_fv (
     end else begin
       xfer_q <= txf_s_tvalid && txf_s_tready;
       if (dp_quiet) begin
-        shadow_q <= {2'b0, sts_fec_mode_rx, sts_fec_mode_tx, sts_flip_oob, 2'b0, sts_sf, sts_sd, 1'b0,
-                     sts_oom, sts_lof, sts_oof};
+        shadow_q <= {
+          2'b0,
+          sts_fec_mode_rx,
+          sts_fec_mode_tx,
+          sts_flip_oob,
+          2'b0,
+          sts_sf,
+          sts_sd,
+          1'b0,
+          sts_oom,
+          sts_lof,
+          sts_oof
+        };
         discard_q <= sts_tx_discard;
         rs_uncorr_q <= sts_rs_uncorrectable;
       end
@@ -287,16 +299,20 @@ module cgf_csr_fv (
       a_scratch_write : assert (!settled || !scratch_write_q || scratch == scratch_want_q);
 
       // Reset chains against the input histories
-      a_dp_chain : assert ({u_csr.u_rst.rst_dp_chain_q, u_csr.u_rst.u_dp_sync.sync_q} == {
+      a_dp_chain :
+      assert ({u_csr.u_rst.rst_dp_chain_q, u_csr.u_rst.u_dp_sync.sync_q} == {
                            dp_seen[4:2], dp_seen[1:0]});
-      a_reg_chain : assert ({u_csr.u_rst.rst_reg_chain_q, u_csr.u_rst.u_reg_sync.sync_q} == {
+      a_reg_chain :
+      assert ({u_csr.u_rst.rst_reg_chain_q, u_csr.u_rst.u_reg_sync.sync_q} == {
                             reg_seen[4:2], reg_seen[1:0]});
 
       // Samples of the datapath as the interface page describes them
-      a_samples : assert ({u_csr.csr_mode_rx_q, u_csr.csr_mode_tx_q, u_csr.csr_flip_oob_q,
+      a_samples :
+      assert ({u_csr.csr_mode_rx_q, u_csr.csr_mode_tx_q, u_csr.csr_flip_oob_q,
                            u_csr.csr_sf_q, u_csr.csr_sd_q, u_csr.csr_oom_q, u_csr.csr_lof_q,
                            u_csr.csr_oof_q} == {shadow_q[10:8], shadow_q[5:4], shadow_q[2:0]});
-      a_sample_counts : assert (u_csr.csr_discard_q == discard_q &&
+      a_sample_counts :
+      assert (u_csr.csr_discard_q == discard_q &&
                                 u_csr.csr_rs_uncorr_q == rs_uncorr_q &&
                                 u_csr.csr_tx_xfer_q == xfer_q);
 
@@ -306,12 +322,14 @@ module cgf_csr_fv (
 
       // Committed mode and lead move only with the commit pulse, which follows an accepted commit
       a_commit_source : assert (!csr_fec_commit || commit_q);
-      a_mode_with_commit : assert (!both_q || !csr_both_rst_n || csr_fec_commit ||
+      a_mode_with_commit :
+      assert (!both_q || !csr_both_rst_n || csr_fec_commit ||
                                    {csr_fec_mode, csr_fec_lead} == {fec_mode_q, fec_lead_q});
       a_commit_dp_out : assert (!csr_fec_commit || csr_dp_rst_n);
 
       // Bypass follows FEC_CTRL.BYPASS from the cycle after the access
-      a_bypass_write : assert (!both_q || !csr_both_rst_n ||
+      a_bypass_write :
+      assert (!both_q || !csr_both_rst_n ||
                                csr_fec_bypass == (ctrl_write_q ? bypass_want_q : fec_bypass_q));
 `endif
     end

@@ -40,7 +40,7 @@ module cgf_rxa_mode_fv (
   always_comb if (init) assume (!rst_n && !mode_rst_n);
 
   // Info word 0 of a block
-  wire block_start = rxa_info_valid && rxa_info_sof && rxa_info_index == 11'd0;
+  wire  block_start = rxa_info_valid && rxa_info_sof && rxa_info_index == 11'd0;
 
   logic block_start_q;
   logic mode_q;
