@@ -775,7 +775,7 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - 1 s
      - ``formal-rxa``
 
-The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. Each task has a wall-clock timeout of 600 seconds for ``cgf_bch`` and 300 for the others.
+The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
 
 The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
 

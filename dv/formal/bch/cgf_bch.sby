@@ -10,7 +10,7 @@ locate: mode bmc
 depth 10
 explain: skip 9
 locate: skip 9
-timeout 600
+timeout 900
 
 [engines]
 control: abc pdr

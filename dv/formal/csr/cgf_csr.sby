@@ -6,7 +6,7 @@ pulse
 mode prove
 main: depth 12
 pulse: depth 12
-timeout 300
+timeout 600
 
 [engines]
 main: smtbmc yices

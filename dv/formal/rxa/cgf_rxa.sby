@@ -6,7 +6,7 @@ mode
 mode prove
 frame: depth 4
 mode: depth 4
-timeout 300
+timeout 600
 
 [engines]
 smtbmc yices
