@@ -779,7 +779,7 @@ The CPU times were measured task by task on a loaded 8-core machine, and the tar
 
 The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
 
-Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
+Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate`` and ``explain``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
 
 The ``pulse`` task fails on the RTL and is kept as a known issue. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 leaves the datapath in reset in cycle 8 while ``csr_dp_hold`` is low, so the register side samples a datapath in reset. The hold is taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changes again within three clocks opens the hold early. The interface page sets no minimum width for ``rst_n`` alone.
 
