@@ -209,24 +209,43 @@ int cgf_rx_mode(const cgf_rx *rx);
 long cgf_rx_started(const cgf_rx *rx);
 int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status);
 
-/* Regenerator: aligned received line words in, transmit line words out */
+/* Regenerator: received line words in, transmit line words out */
 typedef struct cgf_regen cgf_regen;
 
 typedef struct {
   int decoded;
   int ais_words;
   int tx_mode;
+  int rx_mode;
   int announce;
+  int first_mfas;
+  int between;
+  long words;
 } cgf_regen_block;
+
+typedef struct {
+  int in_frame;
+  int in_mf;
+  int shift;
+  int lof;
+  int lof_seen;
+  long hits;
+} cgf_regen_align;
 
 cgf_regen *cgf_regen_new(int reverting, int iterations);
 void cgf_regen_free(cgf_regen *regen);
+/* aligned words, frame word 0 every 255 words from the first */
 void cgf_regen_push(cgf_regen *regen, const uint8_t *line_word, int sync);
+/* raw line words through the model's aligner, returns the word's sync flag */
+int cgf_regen_push_raw(cgf_regen *regen, const uint8_t *line_word);
 int cgf_regen_pop(cgf_regen *regen, uint8_t *line_word);
+int cgf_regen_pop_block(cgf_regen *regen, uint8_t *line_word, long *block);
 cgf_rx *cgf_regen_rx(cgf_regen *regen);
 void cgf_regen_follow(cgf_regen *regen, int on);
+void cgf_regen_lof_frames(cgf_regen *regen, int frames);
 int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead);
 int cgf_regen_block_status(const cgf_regen *regen, long block, cgf_regen_block *status);
+void cgf_regen_align_status(const cgf_regen *regen, cgf_regen_align *align);
 
 /* Transmitted stream check, the FEC mode of each block given with its words */
 typedef struct cgf_regen_check cgf_regen_check;
@@ -239,12 +258,21 @@ typedef struct {
   long rs_bad;
   long zero_rows;
   long zero_bad;
+  long frames;
+  long cut_frames;
+  long frames_bad;
+  long slips;
+  long votes;
+  long votes_rs;
+  long ais_frames;
+  long ais_ann_bad;
 } cgf_regen_check_counts;
 
 cgf_regen_check *cgf_regen_check_new(void);
 void cgf_regen_check_free(cgf_regen_check *check);
 void cgf_regen_check_push(cgf_regen_check *check, const uint8_t *line_word, int mode);
 int cgf_regen_check_pop(cgf_regen_check *check, uint8_t *info_word);
+int cgf_regen_check_pop_mfas(cgf_regen_check *check, uint8_t *info_word, int *mfas);
 void cgf_regen_check_counts_get(const cgf_regen_check *check, cgf_regen_check_counts *counts);
 
 /* Scrambler */

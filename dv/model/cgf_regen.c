@@ -1,4 +1,4 @@
-/* Regenerator: received line words corrected and sent again in the transmit FEC mode */
+/* Regenerator: received line words aligned, corrected and sent again in the transmit FEC mode */
 #include <stdlib.h>
 #include <string.h>
 
@@ -6,8 +6,14 @@
 
 #define FRAME_BYTES (CGF_FRAME_WORDS * CGF_WORD_BYTES)
 #define BLOCK_WORDS (CGF_BLK_FRAMES * CGF_FRAME_WORDS)
-#define RING 4
+#define KEEP_FRAMES 64
+#define KEEP_BLOCKS 4
 #define LAST_INPUT_FROW 47
+#define FAS_TOL 2
+#define OOF_ERRORED 5
+#define ANN_RESERVED 0xff
+
+enum { HUNT, PRESYNC, SYNC };
 
 static const uint8_t fas_bytes[CGF_FAS_BYTES] = {0xf6, 0xf6, 0xf6, 0x28, 0x28, 0x28};
 
@@ -28,40 +34,138 @@ static int info_lane_word(int j) {
   return ((j / CGF_INFO_LANES) * CGF_ROW_LANES + j % CGF_INFO_LANES) / 4;
 }
 
-typedef struct {
-  long block;
-  uint8_t raw[CGF_BLK_INFO_WORDS][CGF_WORD_BYTES];
-  uint8_t word_sync[CGF_BLK_INFO_WORDS];
-  uint8_t frow_sync[CGF_BLK_FROWS];
-} regen_slot;
+/* Keystream byte 13 of a frame, so that a received byte can be made to read as a reserved mode */
+static uint8_t ann_key(void) {
+  static uint8_t zero[FRAME_BYTES];
+  static int done;
+  if (!done) {
+    cgf_scramble_frame(zero);
+    done = 1;
+  }
+  return zero[CGF_ANN_BYTE];
+}
 
 typedef struct {
   uint8_t *data;
+  long *tag;
   long head;
   long tail;
   long capacity;
 } line_queue;
 
+static void line_push(line_queue *q, const uint8_t *word, long tag) {
+  if (q->tail == q->capacity) {
+    if (q->head > 0) {
+      memmove(q->data, q->data + q->head * CGF_WORD_BYTES, (q->tail - q->head) * CGF_WORD_BYTES);
+      memmove(q->tag, q->tag + q->head, (q->tail - q->head) * sizeof(long));
+      q->tail -= q->head;
+      q->head = 0;
+    }
+    if (q->tail == q->capacity) {
+      q->capacity = q->capacity ? 2 * q->capacity : 4 * BLOCK_WORDS;
+      q->data = (uint8_t *)realloc(q->data, q->capacity * CGF_WORD_BYTES);
+      q->tag = (long *)realloc(q->tag, q->capacity * sizeof(long));
+      if (!q->data || !q->tag) abort();
+    }
+  }
+  memcpy(q->data + q->tail * CGF_WORD_BYTES, word, CGF_WORD_BYTES);
+  q->tag[q->tail] = tag;
+  q->tail++;
+}
+
+static int line_pop(line_queue *q, uint8_t *word, long *tag) {
+  if (q->head == q->tail) return 0;
+  memcpy(word, q->data + q->head * CGF_WORD_BYTES, CGF_WORD_BYTES);
+  if (tag) *tag = q->tag[q->head];
+  q->head++;
+  return 1;
+}
+
+static void line_free(line_queue *q) {
+  free(q->data);
+  free(q->tag);
+}
+
+/* One received frame as the aligner framed it, numbered by its frame in the receive model */
+typedef struct {
+  long serial;
+  int mfas;
+  int len;
+  uint8_t raw[CGF_FRAME_INFO_WORDS][CGF_WORD_BYTES];
+  uint8_t word_sync[CGF_FRAME_INFO_WORDS];
+  uint8_t frow_sync[CGF_FRAME_ROWS];
+} rx_record;
+
+/* Transmit block being gathered: frames of one MFAS block from the first one after a block start or a slip */
+typedef struct {
+  int open;
+  long serial;
+  int first;
+  int count;
+  int between;
+  int prev_mode;
+  int mfas[CGF_BLK_FRAMES];
+  int len[CGF_BLK_FRAMES];
+} tx_gather;
+
 struct cgf_regen {
   cgf_rx *rx;
-  long words;
+  int lof_frames;
+
+  /* aligner */
+  long raw_words;
+  uint8_t prev_raw[CGF_WORD_BYTES];
+  int state;
+  int shift;
+  int fw;
+  int fas_errored;
+  int in_mf;
+  int mfas_read;
+  uint8_t mfas_prev;
+  uint8_t mfas_count;
+  int mf_mismatch;
+  int oof_run;
+  int sync_run;
+  int lof;
+  int lof_seen;
+  long hits;
+
+  /* received frame being framed */
   uint8_t frame[FRAME_BYTES];
   uint8_t frame_sync[CGF_FRAME_WORDS];
-  regen_slot slot[RING];
-  long popped;
-  uint8_t decoded[CGF_BLK_INFO_WORDS][CGF_WORD_BYTES];
-  uint8_t info[CGF_BLK_INFO_WORDS][CGF_WORD_BYTES];
+  int frame_len;
+  int frame_mfas;
+  long words;
 
-  /* transmit mode, announcement and a change request taken at a given block start */
+  /* receive model feed */
+  long rx_frames;
+  rx_record record[KEEP_FRAMES];
+  long order[KEEP_FRAMES];
+  long order_head;
+  long order_tail;
+  long popped;
+  uint8_t decoded[KEEP_BLOCKS][CGF_BLK_INFO_WORDS][CGF_WORD_BYTES];
+  int complete[KEEP_BLOCKS];
+  long complete_block[KEEP_BLOCKS];
+
+  /* transmit mode, announcement and a change request taken at a given block */
   int follow;
   int tx_mode;
-  int tx_prev_mode;
+  int prev_mode;
   long request_block;
   int request_mode;
   int request_lead;
   int pending;
   int pending_mode;
   int pending_dist;
+
+  /* framer and encoder */
+  int tx_started;
+  int last_len;
+  int last_mfas;
+  int enc_hold;
+  tx_gather gather;
+  uint8_t info[CGF_BLK_INFO_WORDS][CGF_WORD_BYTES];
   uint8_t array[CGF_ARRAY_BITS];
   uint8_t stream_cur[CGF_STREAM_BITS];
   uint8_t stream_prev[CGF_STREAM_BITS];
@@ -71,23 +175,6 @@ struct cgf_regen {
   long status_cap;
 };
 
-static void line_push(line_queue *q, const uint8_t *word) {
-  if (q->tail == q->capacity) {
-    if (q->head > 0) {
-      memmove(q->data, q->data + q->head * CGF_WORD_BYTES, (q->tail - q->head) * CGF_WORD_BYTES);
-      q->tail -= q->head;
-      q->head = 0;
-    }
-    if (q->tail == q->capacity) {
-      q->capacity = q->capacity ? 2 * q->capacity : 4 * BLOCK_WORDS;
-      q->data = (uint8_t *)realloc(q->data, q->capacity * CGF_WORD_BYTES);
-      if (!q->data) abort();
-    }
-  }
-  memcpy(q->data + q->tail * CGF_WORD_BYTES, word, CGF_WORD_BYTES);
-  q->tail++;
-}
-
 cgf_regen *cgf_regen_new(int reverting, int iterations) {
   cgf_regen *regen = (cgf_regen *)calloc(1, sizeof(*regen));
   int i;
@@ -95,9 +182,14 @@ cgf_regen *cgf_regen_new(int reverting, int iterations) {
   cgf_init();
   if (!regen) abort();
   regen->rx = cgf_rx_new(reverting, iterations);
-  for (i = 0; i < RING; i++) regen->slot[i].block = -1;
+  regen->lof_frames = 3;
+  regen->state = HUNT;
+  regen->fw = -1;
+  regen->mfas_count = 0xff;
+  for (i = 0; i < KEEP_FRAMES; i++) regen->record[i].serial = -1;
+  for (i = 0; i < KEEP_BLOCKS; i++) regen->complete_block[i] = -1;
   regen->tx_mode = CGF_MODE_SFEC;
-  regen->tx_prev_mode = -1;
+  regen->prev_mode = -1;
   regen->request_block = -1;
   return regen;
 }
@@ -105,7 +197,7 @@ cgf_regen *cgf_regen_new(int reverting, int iterations) {
 void cgf_regen_free(cgf_regen *regen) {
   if (!regen) return;
   cgf_rx_free(regen->rx);
-  free(regen->out.data);
+  line_free(&regen->out);
   free(regen->status);
   free(regen);
 }
@@ -113,6 +205,8 @@ void cgf_regen_free(cgf_regen *regen) {
 cgf_rx *cgf_regen_rx(cgf_regen *regen) { return regen->rx; }
 
 void cgf_regen_follow(cgf_regen *regen, int on) { regen->follow = on != 0; }
+
+void cgf_regen_lof_frames(cgf_regen *regen, int frames) { regen->lof_frames = frames; }
 
 /* Returns 1 when a change is already waiting or pending or the mode follows the receiver, -1 for a mode or
    lead out of range */
@@ -131,59 +225,13 @@ int cgf_regen_block_status(const cgf_regen *regen, long block, cgf_regen_block *
   return 0;
 }
 
-static regen_slot *slot_of(cgf_regen *regen, long block) {
-  regen_slot *sl = &regen->slot[block % RING];
-  if (sl->block != block) {
-    memset(sl, 0, sizeof(*sl));
-    sl->block = block;
-  }
-  return sl;
-}
-
-/* Raw info words and sync flags of a received frame */
-static void take_frame(cgf_regen *regen, long frame_index) {
-  long block = frame_index / CGF_BLK_FRAMES;
-  int fi = (int)(frame_index % CGF_BLK_FRAMES);
-  regen_slot *sl = slot_of(regen, block);
-  uint8_t plain[FRAME_BYTES];
-  int s;
-  int k;
-  int fr;
-
-  memcpy(plain, regen->frame, FRAME_BYTES);
-  cgf_scramble_frame(plain);
-  for (s = 0; s < CGF_FRAME_INFO_WORDS; s++) {
-    int n = fi * CGF_FRAME_INFO_WORDS + s;
-    int sync = 1;
-    for (k = 0; k < 4; k++) {
-      int j = 4 * s + k;
-      memcpy(sl->raw[n] + k * CGF_LANE_BYTES, frame_lane(plain, j / CGF_INFO_LANES, j % CGF_INFO_LANES),
-             CGF_LANE_BYTES);
-      sync &= regen->frame_sync[info_lane_word(j)];
-    }
-    sl->word_sync[n] = (uint8_t)sync;
-  }
-  for (fr = 0; fr < CGF_FRAME_ROWS; fr++) {
-    int first = fr * CGF_ROW_LANES / 4;
-    int last = (fr * CGF_ROW_LANES + CGF_ROW_LANES - 1) / 4;
-    int sync = 1;
-    for (k = first; k <= last; k++) sync &= regen->frame_sync[k];
-    sl->frow_sync[fi * CGF_FRAME_ROWS + fr] = (uint8_t)sync;
-  }
-}
-
-/* Block b is decoded when its frame rows up to the one with its last input word came in sync */
-static int block_complete(cgf_regen *regen, long block) {
-  regen_slot *own = slot_of(regen, block);
-  regen_slot *next = &regen->slot[(block + 1) % RING];
-  int fr;
-
-  if (next->block != block + 1) return 0;
-  for (fr = 0; fr < CGF_BLK_FROWS; fr++)
-    if (!own->frow_sync[fr]) return 0;
-  for (fr = 0; fr <= LAST_INPUT_FROW - CGF_BLK_FROWS; fr++)
-    if (!next->frow_sync[fr]) return 0;
-  return 1;
+void cgf_regen_align_status(const cgf_regen *regen, cgf_regen_align *align) {
+  align->in_frame = regen->state == SYNC;
+  align->in_mf = regen->in_mf;
+  align->shift = regen->shift;
+  align->lof = regen->lof;
+  align->lof_seen = regen->lof_seen;
+  align->hits = regen->hits;
 }
 
 static void ensure_status(cgf_regen *regen, long block) {
@@ -193,16 +241,19 @@ static void ensure_status(cgf_regen *regen, long block) {
   if (!regen->status) abort();
 }
 
-/* FEC lanes of frame row brow of the block being sent, by the block's mode and the one before */
-static void fill_fec(cgf_regen *regen, uint8_t *frame, int fr, int brow) {
+/* Transmit side */
+
+/* FEC lanes of frame row brow of the block being sent, by the block's mode, the one before and the encoder */
+static void fill_fec(cgf_regen *regen, uint8_t *frame, int fr, int brow, int between) {
   uint8_t *fec = frame_lane(frame, fr, CGF_INFO_LANES);
-  int prev = regen->tx_prev_mode;
+  int prev = regen->gather.prev_mode;
   int b;
 
   if (regen->tx_mode == CGF_MODE_RS && (brow >= CGF_PAR_LAG || prev != CGF_MODE_SFEC)) {
     cgf_rs_encode_frow(frame_lane(frame, fr, 0));
     return;
   }
+  if (between) return;
   if (brow < CGF_PAR_LAG && prev != CGF_MODE_SFEC) return;
   if (brow < CGF_PAR_LAG) {
     long first = (long)(brow + CGF_BLK_FROWS - CGF_PAR_LAG) * CGF_STREAM_FROW_BITS;
@@ -213,46 +264,17 @@ static void fill_fec(cgf_regen *regen, uint8_t *frame, int fr, int brow) {
   }
 }
 
-/* Encode one block of info words and queue its 2040 line words */
-static void send_block(cgf_regen *regen, long block) {
+/* Encode the gathered frames and queue their line words, a cut frame up to its cut */
+static void send_gather(cgf_regen *regen) {
+  tx_gather *g = &regen->gather;
   uint8_t frame[FRAME_BYTES];
-  cgf_regen_block *st;
   long q;
-  int fi;
+  int n;
   int s;
   int k;
 
-  ensure_status(regen, block);
-  st = &regen->status[block];
-
-  /* block start: count down, switch, then take a request */
-  if (regen->follow) {
-    cgf_rx_block rx_status;
-    if (cgf_rx_block_status(regen->rx, block, &rx_status) == 0) regen->tx_mode = rx_status.mode;
-  } else {
-    if (regen->pending && --regen->pending_dist == 0) {
-      regen->tx_mode = regen->pending_mode;
-      regen->pending = 0;
-    }
-    if (regen->request_block >= 0 && regen->request_block <= block) {
-      regen->pending = 1;
-      regen->pending_mode = regen->request_mode;
-      regen->pending_dist = regen->request_lead;
-      regen->request_block = -1;
-    }
-  }
-
-  /* overhead bytes the transmitter owns */
-  for (fi = 0; fi < CGF_BLK_FRAMES; fi++) {
-    uint8_t *word = regen->info[fi * CGF_FRAME_INFO_WORDS];
-    memcpy(word, fas_bytes, CGF_FAS_BYTES);
-    word[CGF_MFAS_BYTE] = (uint8_t)((block * CGF_BLK_FRAMES + fi) & 0xff);
-    if (regen->follow) continue;
-    if (regen->pending) word[CGF_ANN_BYTE] = (uint8_t)(regen->pending_mode << 6 | regen->pending_dist);
-    else word[CGF_ANN_BYTE] = (uint8_t)(regen->tx_mode << 6 | CGF_ANN_NONE);
-  }
-  st->tx_mode = regen->tx_mode;
-  st->announce = regen->info[0][CGF_ANN_BYTE];
+  if (!g->open) return;
+  g->open = 0;
 
   memset(regen->array, 0, sizeof(regen->array));
   for (q = 0; q < CGF_INFO_BITS; q++) {
@@ -264,7 +286,8 @@ static void send_block(cgf_regen *regen, long block) {
   cgf_enc_array(regen->array);
   cgf_array_to_stream(regen->array, regen->stream_cur);
 
-  for (fi = 0; fi < CGF_BLK_FRAMES; fi++) {
+  for (n = 0; n < g->count; n++) {
+    int fi = g->first + n;
     memset(frame, 0, sizeof(frame));
     for (s = 0; s < CGF_FRAME_INFO_WORDS; s++)
       for (k = 0; k < 4; k++) {
@@ -272,80 +295,392 @@ static void send_block(cgf_regen *regen, long block) {
         memcpy(frame_lane(frame, j / CGF_INFO_LANES, j % CGF_INFO_LANES),
                regen->info[fi * CGF_FRAME_INFO_WORDS + s] + k * CGF_LANE_BYTES, CGF_LANE_BYTES);
       }
-    for (k = 0; k < CGF_FRAME_ROWS; k++) fill_fec(regen, frame, k, fi * CGF_FRAME_ROWS + k);
+    for (k = 0; k < CGF_FRAME_ROWS; k++) fill_fec(regen, frame, k, fi * CGF_FRAME_ROWS + k, g->between);
     cgf_scramble_frame(frame);
-    for (s = 0; s < CGF_FRAME_WORDS; s++) line_push(&regen->out, frame + s * CGF_WORD_BYTES);
+    for (s = 0; s < g->len[n]; s++) line_push(&regen->out, frame + s * CGF_WORD_BYTES, g->serial);
+    regen->status[g->serial].words += g->len[n];
   }
 
-  memcpy(regen->stream_prev, regen->stream_cur, sizeof(regen->stream_prev));
-  regen->tx_prev_mode = regen->tx_mode;
-  regen->sent = block + 1;
+  /* a block that was sent whole gives its parity stream to the next one */
+  if (!g->between && g->first == 0 && g->count == CGF_BLK_FRAMES && g->len[CGF_BLK_FRAMES - 1] == CGF_FRAME_WORDS) {
+    memcpy(regen->stream_prev, regen->stream_cur, sizeof(regen->stream_prev));
+    regen->prev_mode = regen->tx_mode;
+  } else {
+    regen->prev_mode = -1;
+  }
 }
 
-/* The receive model hands over a whole block of corrected words at once */
-static void collect(cgf_regen *regen) {
+/* Block start: count down, switch, then take a request */
+static void tx_block_start(cgf_regen *regen, long serial, int rx_mode) {
+  if (regen->follow) {
+    regen->tx_mode = rx_mode;
+    return;
+  }
+  if (regen->pending && --regen->pending_dist == 0) {
+    regen->tx_mode = regen->pending_mode;
+    regen->pending = 0;
+  }
+  if (regen->request_block >= 0 && regen->request_block <= serial) {
+    regen->pending = 1;
+    regen->pending_mode = regen->request_mode;
+    regen->pending_dist = regen->request_lead;
+    regen->request_block = -1;
+  }
+}
+
+/* One received frame on to the framer. The framer follows the receive frame and MFAS, so a frame after a
+   cut one or with an unexpected MFAS is a transmit slip: the block in progress ends there and the encoder
+   stays in reset up to the next block start after the slip. */
+static void tx_frame(cgf_regen *regen, const rx_record *rec, uint8_t (*words)[CGF_WORD_BYTES], int decoded,
+                     int rx_mode, int ais_words) {
+  tx_gather *g = &regen->gather;
+  int fi = rec->mfas & (CGF_BLK_FRAMES - 1);
+  int slip = regen->tx_started &&
+             (regen->last_len < CGF_FRAME_WORDS || rec->mfas != ((regen->last_mfas + 1) & 0xff));
+  uint8_t *word0;
+
+  if (slip) {
+    send_gather(regen);
+    regen->prev_mode = -1;
+    regen->enc_hold = 1;
+  }
+  if (!g->open || fi == 0 || slip) {
+    long serial = regen->sent;
+    cgf_regen_block *st;
+
+    send_gather(regen);
+    ensure_status(regen, serial);
+    st = &regen->status[serial];
+    memset(st, 0, sizeof(*st));
+    if (fi == 0) tx_block_start(regen, serial, rx_mode);
+    g->open = 1;
+    g->serial = serial;
+    g->first = fi;
+    g->count = 0;
+    g->between = regen->enc_hold && (slip || fi != 0);
+    if (regen->enc_hold && !g->between) {
+      regen->enc_hold = 0;
+      regen->prev_mode = -1;
+    }
+    g->prev_mode = regen->prev_mode;
+    memset(regen->info, 0, sizeof(regen->info));
+    st->decoded = decoded;
+    st->tx_mode = regen->tx_mode;
+    st->rx_mode = rx_mode;
+    st->first_mfas = rec->mfas;
+    st->between = g->between;
+    regen->sent = serial + 1;
+  }
+
+  memcpy(regen->info[fi * CGF_FRAME_INFO_WORDS], words, (size_t)CGF_FRAME_INFO_WORDS * CGF_WORD_BYTES);
+  word0 = regen->info[fi * CGF_FRAME_INFO_WORDS];
+  memcpy(word0, fas_bytes, CGF_FAS_BYTES);
+  word0[CGF_MFAS_BYTE] = (uint8_t)rec->mfas;
+  if (!regen->follow) {
+    if (regen->pending) word0[CGF_ANN_BYTE] = (uint8_t)(regen->pending_mode << 6 | regen->pending_dist);
+    else word0[CGF_ANN_BYTE] = (uint8_t)(regen->tx_mode << 6 | CGF_ANN_NONE);
+  }
+  if (g->count == 0) regen->status[g->serial].announce = word0[CGF_ANN_BYTE];
+  regen->status[g->serial].ais_words += ais_words;
+  g->mfas[g->count] = rec->mfas;
+  g->len[g->count] = rec->len;
+  g->count++;
+
+  regen->tx_started = 1;
+  regen->last_len = rec->len;
+  regen->last_mfas = rec->mfas;
+  if (fi == CGF_BLK_FRAMES - 1 && rec->len == CGF_FRAME_WORDS) send_gather(regen);
+}
+
+/* Receive side */
+
+static rx_record *record_of(cgf_regen *regen, long serial) {
+  rx_record *rec = &regen->record[serial % KEEP_FRAMES];
+  return rec->serial == serial ? rec : NULL;
+}
+
+/* Block b is decoded when its frame rows up to the one with its last input word came in sync */
+static int block_complete(cgf_regen *regen, long block) {
+  int fr;
+
+  for (fr = 0; fr <= LAST_INPUT_FROW; fr++) {
+    long serial = block * CGF_BLK_FRAMES + fr / CGF_FRAME_ROWS;
+    rx_record *rec = record_of(regen, serial);
+    if (!rec || !rec->frow_sync[fr % CGF_FRAME_ROWS]) return 0;
+  }
+  return 1;
+}
+
+/* Frames whose receive block has left the receive model go on to the framer in order */
+static void drain(cgf_regen *regen) {
   uint8_t word[CGF_WORD_BYTES];
+  uint8_t words[CGF_FRAME_INFO_WORDS][CGF_WORD_BYTES];
   int sof;
   int uncorr;
 
   while (cgf_rx_pop(regen->rx, word, &sof, &uncorr)) {
     long block = regen->popped / CGF_BLK_INFO_WORDS;
     int n = (int)(regen->popped % CGF_BLK_INFO_WORDS);
-    memcpy(regen->decoded[n], word, CGF_WORD_BYTES);
+    int keep = (int)(block % KEEP_BLOCKS);
+    memcpy(regen->decoded[keep][n], word, CGF_WORD_BYTES);
     regen->popped++;
     if (n == CGF_BLK_INFO_WORDS - 1) {
-      regen_slot *sl = slot_of(regen, block);
-      int complete = block_complete(regen, block);
-      int i;
-
-      ensure_status(regen, block);
-      memset(&regen->status[block], 0, sizeof(regen->status[block]));
-      regen->status[block].decoded = complete;
-      for (i = 0; i < CGF_BLK_INFO_WORDS; i++) {
-        const uint8_t *word = complete ? regen->decoded[i] : sl->raw[i];
-        if (sl->word_sync[i]) {
-          memcpy(regen->info[i], word, CGF_WORD_BYTES);
-          continue;
-        }
-        /* ODU-AIS. A transmitter that follows sends its byte 13 as 0xFF too, a reserved mode that never
-           wins a vote, because an all-ones line descrambles to an RS announcement. */
-        memset(regen->info[i], 0xff, CGF_WORD_BYTES);
-        regen->status[block].ais_words++;
-      }
-      send_block(regen, block);
+      regen->complete[keep] = block_complete(regen, block);
+      regen->complete_block[keep] = block;
     }
+  }
+
+  while (regen->order_head < regen->order_tail) {
+    long serial = regen->order[regen->order_head % KEEP_FRAMES];
+    long block = serial / CGF_BLK_FRAMES;
+    int keep = (int)(block % KEEP_BLOCKS);
+    int fi = (int)(serial % CGF_BLK_FRAMES);
+    rx_record *rec = record_of(regen, serial);
+    cgf_rx_block rx_status;
+    int ais = 0;
+    int i;
+
+    if (regen->complete_block[keep] != block) break;
+    if (!rec) abort();
+    if (cgf_rx_block_status(regen->rx, block, &rx_status)) abort();
+    for (i = 0; i < CGF_FRAME_INFO_WORDS; i++) {
+      const uint8_t *from = regen->complete[keep] ? regen->decoded[keep][fi * CGF_FRAME_INFO_WORDS + i] : rec->raw[i];
+      if (rec->word_sync[i]) {
+        memcpy(words[i], from, CGF_WORD_BYTES);
+        continue;
+      }
+      /* ODU-AIS. A transmitter that follows sends its byte 13 as 0xFF too, a reserved mode that never
+         wins a vote, because an all-ones line descrambles to an RS announcement. */
+      memset(words[i], 0xff, CGF_WORD_BYTES);
+      ais++;
+    }
+    tx_frame(regen, rec, words, regen->complete[keep], rx_status.mode, ais);
+    regen->order_head++;
   }
 }
 
-void cgf_regen_push(cgf_regen *regen, const uint8_t *line_word, int sync) {
-  long in_frame = regen->words % CGF_FRAME_WORDS;
+/* A received frame, whole or cut by a slip, into the receive model and the framer's queue. The receive
+   model counts frames on its own, so filler frames keep its blocks on the received MFAS. */
+static void finish_frame(cgf_regen *regen) {
+  uint8_t plain[FRAME_BYTES];
+  uint8_t filler[CGF_WORD_BYTES];
+  long serial;
+  rx_record *rec;
+  int len = regen->frame_len;
+  int s;
+  int k;
+  int fr;
 
-  memcpy(regen->frame + in_frame * CGF_WORD_BYTES, line_word, CGF_WORD_BYTES);
-  regen->frame_sync[in_frame] = (uint8_t)(sync != 0);
+  regen->frame_len = 0;
+  if (len == 0) return;
+  if (len < CGF_FRAME_WORDS) {
+    memset(regen->frame + (long)len * CGF_WORD_BYTES, 0, (size_t)(CGF_FRAME_WORDS - len) * CGF_WORD_BYTES);
+    memset(regen->frame_sync + len, 0, CGF_FRAME_WORDS - len);
+  }
+
+  memset(filler, 0, sizeof(filler));
+  while (regen->rx_frames % CGF_BLK_FRAMES != (regen->frame_mfas & (CGF_BLK_FRAMES - 1))) {
+    filler[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
+    for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, filler);
+    regen->rx_frames++;
+  }
+  serial = regen->rx_frames++;
+  if (regen->order_tail - regen->order_head >= KEEP_FRAMES) abort();
+  rec = &regen->record[serial % KEEP_FRAMES];
+  rec->serial = serial;
+  rec->mfas = regen->frame_mfas;
+  rec->len = len;
+
+  memcpy(plain, regen->frame, FRAME_BYTES);
+  cgf_scramble_frame(plain);
+  for (s = 0; s < CGF_FRAME_INFO_WORDS; s++) {
+    int sync = 1;
+    for (k = 0; k < 4; k++) {
+      int j = 4 * s + k;
+      memcpy(rec->raw[s] + k * CGF_LANE_BYTES, frame_lane(plain, j / CGF_INFO_LANES, j % CGF_INFO_LANES),
+             CGF_LANE_BYTES);
+      sync &= regen->frame_sync[info_lane_word(j)];
+    }
+    rec->word_sync[s] = (uint8_t)sync;
+  }
+  for (fr = 0; fr < CGF_FRAME_ROWS; fr++) {
+    int first = fr * CGF_ROW_LANES / 4;
+    int last = (fr * CGF_ROW_LANES + CGF_ROW_LANES - 1) / 4;
+    int sync = 1;
+    for (k = first; k <= last; k++) sync &= regen->frame_sync[k];
+    rec->frow_sync[fr] = (uint8_t)sync;
+  }
+  regen->order[regen->order_tail % KEEP_FRAMES] = serial;
+  regen->order_tail++;
+
+  /* the receiver votes only on frames that arrived in frame and in multiframe */
+  if (!regen->frame_sync[0]) regen->frame[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
+  for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, regen->frame + (long)s * CGF_WORD_BYTES);
+  drain(regen);
+}
+
+/* Aligned word at frame word fw of a frame with the given MFAS */
+static void take_word(cgf_regen *regen, const uint8_t *aligned, int sync, int fw, int mfas) {
+  if (fw == 0) {
+    finish_frame(regen);
+    regen->frame_mfas = mfas;
+  }
+  memcpy(regen->frame + (long)fw * CGF_WORD_BYTES, aligned, CGF_WORD_BYTES);
+  regen->frame_sync[fw] = (uint8_t)(sync != 0);
+  regen->frame_len = fw + 1;
   regen->words++;
-  if (in_frame == CGF_FRAME_WORDS - 1) take_frame(regen, regen->words / CGF_FRAME_WORDS - 1);
-  cgf_rx_push(regen->rx, line_word);
-  collect(regen);
+  if (fw == CGF_FRAME_WORDS - 1) finish_frame(regen);
 }
 
-int cgf_regen_pop(cgf_regen *regen, uint8_t *line_word) {
-  line_queue *q = &regen->out;
-  if (q->head == q->tail) return 0;
-  memcpy(line_word, q->data + q->head * CGF_WORD_BYTES, CGF_WORD_BYTES);
-  q->head++;
-  return 1;
+void cgf_regen_push(cgf_regen *regen, const uint8_t *line_word, int sync) {
+  long words = regen->words;
+  take_word(regen, line_word, sync, (int)(words % CGF_FRAME_WORDS), (int)((words / CGF_FRAME_WORDS) & 0xff));
 }
 
-/* Transmitted stream check: every super-FEC block a codeword and every RS codeword clean */
+/* Aligner */
+
+/* Word at shift o: the frame starts o bits before the first bit of the current word */
+static void shifted(const uint8_t *prev, const uint8_t *cur, int shift, uint8_t *out) {
+  int k;
+  if (shift == 0) {
+    memcpy(out, cur, CGF_WORD_BYTES);
+    return;
+  }
+  for (k = 0; k < CGF_WORD_BYTES; k++) {
+    int at = 512 - shift + 8 * k;
+    int byte = at >> 3;
+    int bit = at & 7;
+    unsigned hi = byte < CGF_WORD_BYTES ? prev[byte] : cur[byte - CGF_WORD_BYTES];
+    unsigned lo = byte + 1 < CGF_WORD_BYTES ? prev[byte + 1] : cur[byte + 1 - CGF_WORD_BYTES];
+    out[k] = (uint8_t)(bit ? (hi << bit | lo >> (8 - bit)) : hi);
+  }
+}
+
+static int fas_wrong(const uint8_t *word) {
+  int wrong = 0;
+  int k;
+  for (k = 0; k < CGF_FAS_BYTES; k++) wrong += __builtin_popcount((unsigned)(word[k] ^ fas_bytes[k]));
+  return wrong;
+}
+
+/* Lowest shift with an exact FAS, -1 for none. The first word after reset has no previous word. */
+static int hunt(const cgf_regen *regen, const uint8_t *cur) {
+  uint8_t bits[1024];
+  int shift;
+  int n;
+
+  for (n = 0; n < 512; n++) {
+    bits[n] = (uint8_t)(regen->raw_words > 0 ? get_bit(regen->prev_raw, n) : 0);
+    bits[512 + n] = (uint8_t)get_bit(cur, n);
+  }
+  for (shift = 0; shift < (regen->raw_words > 0 ? 512 : 1); shift++) {
+    const uint8_t *at = bits + 512 - shift;
+    for (n = 0; n < 8 * CGF_FAS_BYTES; n++)
+      if (at[n] != ((fas_bytes[n >> 3] >> (7 - (n & 7))) & 1)) break;
+    if (n == 8 * CGF_FAS_BYTES) return shift;
+  }
+  return -1;
+}
+
+int cgf_regen_push_raw(cgf_regen *regen, const uint8_t *line_word) {
+  uint8_t aligned[CGF_WORD_BYTES];
+  int frame_start;
+  int sync;
+
+  /* frame state, on the state the word arrives in */
+  if (regen->state == HUNT) {
+    int shift = hunt(regen, line_word);
+    if (shift >= 0) {
+      regen->shift = shift;
+      regen->fw = 0;
+      regen->state = PRESYNC;
+      regen->hits++;
+    } else {
+      regen->fw = (regen->fw + 1) % CGF_FRAME_WORDS;
+    }
+    frame_start = regen->fw == 0;
+    shifted(regen->prev_raw, line_word, regen->shift, aligned);
+  } else {
+    regen->fw = (regen->fw + 1) % CGF_FRAME_WORDS;
+    frame_start = regen->fw == 0;
+    shifted(regen->prev_raw, line_word, regen->shift, aligned);
+    if (frame_start && regen->state == PRESYNC) {
+      regen->state = fas_wrong(aligned) == 0 ? SYNC : HUNT;
+      regen->fas_errored = 0;
+    } else if (frame_start) {
+      if (fas_wrong(aligned) > FAS_TOL) regen->fas_errored++;
+      else regen->fas_errored = 0;
+      if (regen->fas_errored == OOF_ERRORED) regen->state = HUNT;
+    }
+  }
+
+  /* multiframe and loss of frame, at every frame word 0 */
+  if (frame_start) {
+    uint8_t mfas = (uint8_t)(aligned[CGF_MFAS_BYTE] ^ 0xff);
+    regen->mfas_count++;
+    if (regen->state != SYNC) {
+      regen->in_mf = 0;
+      regen->mf_mismatch = 0;
+    } else if (regen->in_mf) {
+      regen->mf_mismatch = mfas == regen->mfas_count ? 0 : regen->mf_mismatch + 1;
+      if (regen->mf_mismatch == OOF_ERRORED) regen->in_mf = 0;
+    } else {
+      if (regen->mfas_read && mfas == (uint8_t)(regen->mfas_prev + 1)) regen->in_mf = 1;
+      regen->mfas_count = mfas;
+    }
+    if (regen->state == SYNC) {
+      regen->mfas_prev = mfas;
+      regen->mfas_read = 1;
+      regen->sync_run++;
+      regen->oof_run = 0;
+    } else {
+      regen->oof_run++;
+      regen->sync_run = 0;
+    }
+    if (regen->oof_run == regen->lof_frames) regen->lof = 1;
+    if (regen->sync_run == regen->lof_frames) regen->lof = 0;
+    regen->lof_seen |= regen->lof;
+  }
+
+  memcpy(regen->prev_raw, line_word, CGF_WORD_BYTES);
+  regen->raw_words++;
+  sync = regen->state == SYNC && regen->in_mf;
+  take_word(regen, aligned, sync, regen->fw, regen->mfas_count);
+  return sync;
+}
+
+int cgf_regen_pop(cgf_regen *regen, uint8_t *line_word) { return line_pop(&regen->out, line_word, NULL); }
+
+int cgf_regen_pop_block(cgf_regen *regen, uint8_t *line_word, long *block) {
+  return line_pop(&regen->out, line_word, block);
+}
+
+/* Transmitted stream check: every whole super-FEC block a codeword, every RS codeword clean, FEC lanes zero
+   where no parity is due, and no slip that the framing of the stream does not show */
 
 struct cgf_regen_check {
-  long words;
   uint8_t frame[FRAME_BYTES];
-  int mode[2];
-  long block[2];
+  int len;
+  int mode;
+  int started;
+  int last_len;
+  int last_mfas;
+  int hold;
+
+  /* blocks, the current one in k and the one before in k ^ 1 */
+  int open;
+  int k;
+  int first;
+  int between;
+  int prev_mode;
+  int last_mode;
+  int last_whole;
+  int mode_of[2];
   uint8_t info[2][CGF_BLK_INFO_WORDS][CGF_WORD_BYTES];
   uint8_t stream[2][CGF_STREAM_BITS];
-  int prev_mode;
+  uint8_t announce[CGF_BLK_FRAMES];
+  int whole;
+
   cgf_dec *dec;
   uint8_t array[CGF_ARRAY_BITS];
   line_queue out;
@@ -358,15 +693,15 @@ cgf_regen_check *cgf_regen_check_new(void) {
   cgf_init();
   if (!check) abort();
   check->dec = cgf_dec_new();
-  check->block[0] = check->block[1] = -1;
   check->prev_mode = -1;
+  check->last_mode = -1;
   return check;
 }
 
 void cgf_regen_check_free(cgf_regen_check *check) {
   if (!check) return;
   cgf_dec_free(check->dec);
-  free(check->out.data);
+  line_free(&check->out);
   free(check);
 }
 
@@ -398,48 +733,95 @@ static void check_sfec_block(cgf_regen_check *check, int k) {
   if (res.flips || res.uncorr) check->counts.sfec_bad++;
 }
 
-/* Frame rows of a received frame: RS rows decoded, FEC lanes of super-FEC parity collected */
-static void check_frame(cgf_regen_check *check, long frame_index, int mode) {
-  long block = frame_index / CGF_BLK_FRAMES;
-  int fi = (int)(frame_index % CGF_BLK_FRAMES);
-  int k = (int)(block & 1);
+/* Vote of a far-end receiver on a whole block of the stream */
+static void check_vote(cgf_regen_check *check) {
+  int best = 0;
+  int byte = 0;
+  int i;
+  int j;
+
+  for (i = 0; i < CGF_BLK_FRAMES; i++) {
+    int count = 0;
+    int value = check->announce[i];
+    if (value >> 6 > CGF_MODE_RS || (value & CGF_ANN_NONE) == 0) continue;
+    for (j = 0; j < CGF_BLK_FRAMES; j++) count += check->announce[j] == value;
+    if (count > best) {
+      best = count;
+      byte = value;
+    }
+  }
+  if (best < CGF_VOTE_MIN) return;
+  check->counts.votes++;
+  if (byte >> 6 == CGF_MODE_RS) check->counts.votes_rs++;
+}
+
+/* A transmitted frame, whole or cut at len words */
+static void check_frame(cgf_regen_check *check, int len, int mode) {
+  uint8_t *frame = check->frame;
+  int mfas;
+  int fi;
+  int slip;
   int fr;
   int s;
   int b;
 
-  if (fi == 0) {
-    if (block > 0 && check->block[k ^ 1] == block - 1) check->prev_mode = check->mode[k ^ 1];
-    else check->prev_mode = -1;
-    check->block[k] = block;
-    check->mode[k] = mode;
-    memset(check->stream[k], 0, CGF_STREAM_BITS);
+  if (len < CGF_FRAME_WORDS) memset(frame + (long)len * CGF_WORD_BYTES, 0, (size_t)(CGF_FRAME_WORDS - len) * CGF_WORD_BYTES);
+  cgf_scramble_frame(frame);
+  mfas = frame[CGF_MFAS_BYTE];
+  fi = mfas & (CGF_BLK_FRAMES - 1);
+  slip = check->started && (check->last_len < CGF_FRAME_WORDS || mfas != ((check->last_mfas + 1) & 0xff));
+  check->counts.frames++;
+  if (len < CGF_FRAME_WORDS) check->counts.cut_frames++;
+
+  if (slip) {
+    check->counts.slips++;
+    check->open = 0;
+    check->hold = 1;
+    check->last_whole = 0;
   }
-  cgf_scramble_frame(check->frame);
+  if (!check->open || fi == 0 || slip) {
+    check->k ^= 1;
+    check->open = 1;
+    check->first = fi;
+    check->whole = 1;
+    check->between = check->hold && (slip || fi != 0);
+    if (check->hold && !check->between) check->hold = 0;
+    check->prev_mode = !check->between && check->last_whole ? check->last_mode : -1;
+    check->mode_of[check->k] = mode;
+    memset(check->stream[check->k], 0, CGF_STREAM_BITS);
+    memset(check->announce, 0, sizeof(check->announce));
+  }
+  if (len < CGF_FRAME_WORDS) check->whole = 0;
+  check->announce[fi] = frame[CGF_ANN_BYTE];
 
   for (fr = 0; fr < CGF_FRAME_ROWS; fr++) {
     int brow = fi * CGF_FRAME_ROWS + fr;
-    uint8_t *fec = frame_lane(check->frame, fr, CGF_INFO_LANES);
+    uint8_t *fec = frame_lane(frame, fr, CGF_INFO_LANES);
+    int rs = check->mode_of[check->k] == CGF_MODE_RS;
     int owner = -1;
     long first = 0;
 
-    if (brow >= CGF_PAR_LAG && check->mode[k] == CGF_MODE_SFEC) {
-      owner = k;
-      first = (long)(brow - CGF_PAR_LAG) * CGF_STREAM_FROW_BITS;
-    } else if (brow < CGF_PAR_LAG && check->prev_mode == CGF_MODE_SFEC) {
-      owner = k ^ 1;
-      first = (long)(brow + CGF_BLK_FROWS - CGF_PAR_LAG) * CGF_STREAM_FROW_BITS;
-    }
-    if (owner >= 0) {
-      for (b = 0; b < CGF_STREAM_FROW_BITS; b++) check->stream[owner][first + b] = (uint8_t)get_bit(fec, b);
-    } else if (check->mode[k] == CGF_MODE_RS) {
+    if ((fr + 1) * CGF_ROW_LANES > 4 * len) break;
+    if (rs && (brow >= CGF_PAR_LAG || check->prev_mode != CGF_MODE_SFEC)) {
       uint8_t frow[CGF_FROW_BYTES];
       int corrected[CGF_RS_WAYS];
       int uncorr[CGF_RS_WAYS];
       int way;
-      memcpy(frow, frame_lane(check->frame, fr, 0), CGF_FROW_BYTES);
+      memcpy(frow, frame_lane(frame, fr, 0), CGF_FROW_BYTES);
       cgf_rs_decode_frow(frow, corrected, uncorr);
       check->counts.rs_rows++;
       for (way = 0; way < CGF_RS_WAYS; way++) check->counts.rs_bad += uncorr[way] || corrected[way];
+      continue;
+    }
+    if (!check->between && !rs && brow >= CGF_PAR_LAG) {
+      owner = check->k;
+      first = (long)(brow - CGF_PAR_LAG) * CGF_STREAM_FROW_BITS;
+    } else if (!check->between && brow < CGF_PAR_LAG && check->prev_mode == CGF_MODE_SFEC) {
+      owner = check->k ^ 1;
+      first = (long)(brow + CGF_BLK_FROWS - CGF_PAR_LAG) * CGF_STREAM_FROW_BITS;
+    }
+    if (owner >= 0) {
+      for (b = 0; b < CGF_STREAM_FROW_BITS; b++) check->stream[owner][first + b] = (uint8_t)get_bit(fec, b);
     } else {
       int zero = 1;
       for (b = 0; b < CGF_FEC_LANES * CGF_LANE_BYTES; b++) zero &= fec[b] == 0;
@@ -448,35 +830,69 @@ static void check_frame(cgf_regen_check *check, long frame_index, int mode) {
     }
   }
 
+  /* ODU-AIS in info word 0 reads as ones everywhere except FAS, MFAS and the announcement */
+  {
+    int ais = 1;
+    for (b = CGF_MFAS_BYTE + 1; b < CGF_WORD_BYTES; b++)
+      if (b != CGF_ANN_BYTE) ais &= frame[b] == 0xff;
+    if (ais) {
+      check->counts.ais_frames++;
+      check->counts.ais_ann_bad += frame[CGF_ANN_BYTE] != ANN_RESERVED;
+    }
+  }
+
   for (s = 0; s < CGF_FRAME_INFO_WORDS; s++) {
-    uint8_t *word = check->info[k][fi * CGF_FRAME_INFO_WORDS + s];
+    uint8_t *word = check->info[check->k][fi * CGF_FRAME_INFO_WORDS + s];
     for (b = 0; b < 4; b++) {
       int j = 4 * s + b;
-      memcpy(word + b * CGF_LANE_BYTES, frame_lane(check->frame, j / CGF_INFO_LANES, j % CGF_INFO_LANES),
+      memcpy(word + b * CGF_LANE_BYTES, frame_lane(frame, j / CGF_INFO_LANES, j % CGF_INFO_LANES),
              CGF_LANE_BYTES);
     }
-    line_push(&check->out, word);
+    if (len == CGF_FRAME_WORDS) line_push(&check->out, word, mfas);
   }
 
   /* the previous block's parity stream is complete with frame row 17 */
-  if (fi == CGF_PAR_LAG / CGF_FRAME_ROWS && check->prev_mode == CGF_MODE_SFEC)
-    check_sfec_block(check, k ^ 1);
+  if (fi == CGF_PAR_LAG / CGF_FRAME_ROWS && len == CGF_FRAME_WORDS && check->prev_mode == CGF_MODE_SFEC &&
+      !check->between)
+    check_sfec_block(check, check->k ^ 1);
+
+  if (fi == CGF_BLK_FRAMES - 1) {
+    int whole = check->whole && check->first == 0 && !check->between;
+    if (check->whole && check->first == 0) check_vote(check);
+    check->last_whole = whole;
+    check->last_mode = check->mode_of[check->k];
+    check->open = 0;
+  }
+  check->started = 1;
+  check->last_len = len;
+  check->last_mfas = mfas;
 }
 
 void cgf_regen_check_push(cgf_regen_check *check, const uint8_t *line_word, int mode) {
-  long in_frame = check->words % CGF_FRAME_WORDS;
-  long frame_index = check->words / CGF_FRAME_WORDS;
+  int fas = memcmp(line_word, fas_bytes, CGF_FAS_BYTES) == 0;
 
-  memcpy(check->frame + in_frame * CGF_WORD_BYTES, line_word, CGF_WORD_BYTES);
-  check->words++;
-  if (in_frame == CGF_FRAME_WORDS - 1) check_frame(check, frame_index, mode != 0);
+  if (fas && check->len > 0) {
+    check_frame(check, check->len, check->mode);
+    check->len = 0;
+  }
+  if (check->len == 0) {
+    if (!fas) check->counts.frames_bad++;
+    check->mode = mode != 0;
+  }
+  memcpy(check->frame + (long)check->len * CGF_WORD_BYTES, line_word, CGF_WORD_BYTES);
+  check->len++;
+  if (check->len == CGF_FRAME_WORDS) {
+    check_frame(check, check->len, check->mode);
+    check->len = 0;
+  }
 }
 
-/* Descrambled info words of the checked stream, a frame at a time */
-int cgf_regen_check_pop(cgf_regen_check *check, uint8_t *info_word) {
-  line_queue *q = &check->out;
-  if (q->head == q->tail) return 0;
-  memcpy(info_word, q->data + q->head * CGF_WORD_BYTES, CGF_WORD_BYTES);
-  q->head++;
+/* Descrambled info words of the whole frames of the checked stream, a frame at a time */
+int cgf_regen_check_pop(cgf_regen_check *check, uint8_t *info_word) { return line_pop(&check->out, info_word, NULL); }
+
+int cgf_regen_check_pop_mfas(cgf_regen_check *check, uint8_t *info_word, int *mfas) {
+  long tag;
+  if (!line_pop(&check->out, info_word, &tag)) return 0;
+  *mfas = (int)tag;
   return 1;
 }

@@ -146,6 +146,96 @@ static void run(const char *name, int far_mode, int tx_mode, int follow, long bl
   far_free(&fe);
 }
 
+/* Raw line through the model's aligner. Events, at far-end line words: drop frames of the far end (an MFAS
+   jump), insert bits into the line (a new bit position), or send all ones for a span of frames. Every whole
+   frame from frame first_check on must carry the far end's info words. */
+typedef struct {
+  long drop_at;
+  int drop_frames;
+  long bits_at;
+  int bits;
+  int offset;
+  long ones_first;
+  long ones_last;
+  int follow;
+} raw_events;
+
+static void run_raw(const char *name, const raw_events *ev, long blocks, double ber, long first_ber,
+                    long first_check, int min_slips, int expect_lof) {
+  far_end fe;
+  cgf_regen *regen = cgf_regen_new(CGF_RVT_ON, 7);
+  cgf_regen_check *check = cgf_regen_check_new();
+  cgf_regen_check_counts counts;
+  cgf_regen_align align;
+  uint8_t line[CGF_WORD_BYTES];
+  uint8_t word[CGF_WORD_BYTES];
+  long in;
+  long out = 0;
+  long compared = 0;
+  long info_differ = 0;
+  long block = -1;
+  int mode = 0;
+  int slot = 0;
+  int last_mfas = -1;
+
+  far_new(&fe, 13, blocks + 2);
+  cgf_regen_follow(regen, ev->follow);
+  if (ev->offset) cgf_chan_offset(fe.chan, ev->offset);
+  for (in = 0; in < blocks * BLOCK_WORDS; in++) {
+    if (in == first_ber * BLOCK_WORDS) cgf_chan_set_pattern(fe.chan, 1, 13, ber);
+    if (in == ev->bits_at) cgf_chan_offset(fe.chan, ev->bits);
+    if (in == ev->drop_at) {
+      long k;
+      for (k = 0; k < (long)ev->drop_frames * CGF_FRAME_WORDS; k++) far_line(&fe, line);
+    }
+    far_line(&fe, line);
+    if (in >= ev->ones_first && in <= ev->ones_last) memset(line, 0xff, CGF_WORD_BYTES);
+    cgf_regen_push_raw(regen, line);
+    while (cgf_regen_pop_block(regen, line, &block)) {
+      cgf_regen_block status;
+      CHECK(cgf_regen_block_status(regen, block, &status) == 0, "%s block %ld has no status", name, block);
+      mode = status.tx_mode;
+      cgf_regen_check_push(check, line, mode);
+      out++;
+    }
+    while (cgf_regen_check_pop_mfas(check, word, &last_mfas)) {
+      long far_slot = (long)last_mfas * CGF_FRAME_INFO_WORDS + slot;
+      if (last_mfas >= first_check * CGF_BLK_FRAMES && far_slot < fe.slots) {
+        uint8_t want[CGF_WORD_BYTES];
+        memcpy(want, fe.sent[far_slot], CGF_WORD_BYTES);
+        if (slot == 0 && !ev->follow) want[CGF_ANN_BYTE] = word[CGF_ANN_BYTE];
+        if (memcmp(want, word, CGF_WORD_BYTES)) {
+          if (info_differ < 3) printf("  frame %d info word %d differs\n", last_mfas, slot);
+          info_differ++;
+        }
+        compared++;
+      }
+      slot = (slot + 1) % CGF_FRAME_INFO_WORDS;
+    }
+  }
+
+  cgf_regen_check_counts_get(check, &counts);
+  cgf_regen_align_status(regen, &align);
+  printf("%s: %ld line words out, %ld info words compared, %ld differ; %ld frames (%ld cut, %ld without FAS), "
+         "%ld slips, super-FEC blocks %ld (%ld bad), zero FEC rows %ld (%ld bad), %ld AIS frames (%ld with "
+         "byte 13 not 0xFF), votes %ld (%ld RS), LOF %d\n",
+         name, out, compared, info_differ, counts.frames, counts.cut_frames, counts.frames_bad, counts.slips,
+         counts.sfec_blocks, counts.sfec_bad, counts.zero_rows, counts.zero_bad, counts.ais_frames,
+         counts.ais_ann_bad, counts.votes, counts.votes_rs, align.lof_seen);
+  CHECK(out >= (blocks - 2) * BLOCK_WORDS, "%s only %ld line words out", name, out);
+  CHECK(compared >= CGF_BLK_INFO_WORDS && info_differ == 0, "%s output differs from the far end", name);
+  CHECK(counts.sfec_bad == 0 && counts.rs_bad == 0 && counts.zero_bad == 0 && counts.reserved_bad == 0 &&
+            counts.frames_bad == 0,
+        "%s transmitted stream does not decode clean", name);
+  CHECK(counts.slips >= min_slips, "%s %ld slips, expected at least %d", name, counts.slips, min_slips);
+  CHECK(counts.votes_rs == 0 && (!ev->follow || counts.ais_ann_bad == 0), "%s AIS announces a mode", name);
+  CHECK(align.lof_seen == expect_lof, "%s LOF %d", name, align.lof_seen);
+
+  cgf_regen_check_free(check);
+  cgf_regen_free(regen);
+  far_free(&fe);
+}
+
 /* The check must see a flipped bit in a super-FEC block and in a zero FEC area */
 static void tamper(void) {
   far_end fe;
@@ -187,6 +277,29 @@ int main(void) {
   run("rs-rs", CGF_MODE_RS, CGF_MODE_RS, 0, 35, 5.0e-4, 33, 0);
   run("follow", CGF_MODE_RS, -1, 1, 35, 5.0e-4, 33, 1);
   tamper();
+
+  /* through the model's aligner: a slip to another MFAS, one to another bit position, a bit offset from the
+     start and ODU-AIS with the transmitter following */
+  {
+    raw_events ev;
+    memset(&ev, 0, sizeof(ev));
+    ev.drop_at = ev.bits_at = ev.ones_first = ev.ones_last = -1;
+    ev.drop_at = BLOCK_WORDS + 2 * CGF_FRAME_WORDS + 17;
+    ev.drop_frames = 3;
+    ev.bits_at = 4 * BLOCK_WORDS + 300;
+    ev.bits = 100;
+    run_raw("slip", &ev, 8, 3.76e-3, 6, 6, 2, 0);
+    memset(&ev, 0, sizeof(ev));
+    ev.drop_at = ev.bits_at = ev.ones_first = ev.ones_last = -1;
+    ev.offset = 137;
+    run_raw("offset", &ev, 4, 3.76e-3, 1, 1, 1, 0);
+    memset(&ev, 0, sizeof(ev));
+    ev.drop_at = ev.bits_at = -1;
+    ev.ones_first = 8 * CGF_FRAME_WORDS;
+    ev.ones_last = 40 * CGF_FRAME_WORDS - 1;
+    ev.follow = 1;
+    run_raw("ais-follow", &ev, 8, 3.76e-3, 6, 6, 0, 1);
+  }
 
   if (failures) {
     printf("cgf_regen_test: FAIL (%d checks)\n", failures);
