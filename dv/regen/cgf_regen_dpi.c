@@ -17,40 +17,50 @@ static void bytes_to_vec(const uint8_t *bytes, svBitVecVal *vec) {
   for (k = 0; k < CGF_WORD_BYTES; k++) vec[15 - k / 4] |= (svBitVecVal)bytes[k] << (24 - 8 * (k % 4));
 }
 
-void *cgf_regen_dpi_new(int reverting, int iterations, int follow) {
+void *cgf_regen_dpi_new(int reverting, int iterations, int follow, int lof_frames) {
   cgf_regen *regen = cgf_regen_new(reverting, iterations);
   cgf_regen_follow(regen, follow);
+  cgf_regen_lof_frames(regen, lof_frames);
   return regen;
 }
 
 void cgf_regen_dpi_free(void *regen) { cgf_regen_free((cgf_regen *)regen); }
 
-void cgf_regen_dpi_push(void *regen, const svBitVecVal *line, int sync) {
+int cgf_regen_dpi_push(void *regen, const svBitVecVal *line) {
   uint8_t word[CGF_WORD_BYTES];
   vec_to_bytes(line, word);
-  cgf_regen_push((cgf_regen *)regen, word, sync);
+  return cgf_regen_push_raw((cgf_regen *)regen, word);
 }
 
-int cgf_regen_dpi_pop(void *regen, svBitVecVal *line) {
+int cgf_regen_dpi_pop(void *regen, svBitVecVal *line, int *block) {
   uint8_t word[CGF_WORD_BYTES];
-  if (!cgf_regen_pop((cgf_regen *)regen, word)) return 0;
+  long serial;
+  if (!cgf_regen_pop_block((cgf_regen *)regen, word, &serial)) return 0;
   bytes_to_vec(word, line);
+  *block = (int)serial;
   return 1;
+}
+
+int cgf_regen_dpi_lof(void *regen) {
+  cgf_regen_align align;
+  cgf_regen_align_status((const cgf_regen *)regen, &align);
+  return align.lof_seen;
 }
 
 int cgf_regen_dpi_request(void *regen, int block, int mode, int lead) {
   return cgf_regen_tx_request((cgf_regen *)regen, block, mode, lead);
 }
 
-int cgf_regen_dpi_block(void *regen, int block, int *decoded, int *ais_words, int *tx_mode, int *rx_mode) {
+int cgf_regen_dpi_block(void *regen, int block, int *decoded, int *ais_words, int *tx_mode, int *rx_mode,
+                        int *first_mfas, int *between) {
   cgf_regen_block status;
-  cgf_rx_block rx_status;
   if (cgf_regen_block_status((cgf_regen *)regen, block, &status)) return -1;
-  if (cgf_rx_block_status(cgf_regen_rx((cgf_regen *)regen), block, &rx_status)) return -1;
   *decoded = status.decoded;
   *ais_words = status.ais_words;
   *tx_mode = status.tx_mode;
-  *rx_mode = rx_status.mode;
+  *rx_mode = status.rx_mode;
+  *first_mfas = status.first_mfas;
+  *between = status.between;
   return 0;
 }
 
@@ -75,6 +85,20 @@ void cgf_regen_dpi_check_counts(void *check, int *sfec_blocks, int *sfec_bad, in
   *rs_bad = (int)counts.rs_bad;
   *zero_rows = (int)counts.zero_rows;
   *zero_bad = (int)counts.zero_bad;
+}
+
+void cgf_regen_dpi_check_frames(void *check, int *frames, int *cut_frames, int *frames_bad, int *slips, int *votes,
+                                int *votes_rs, int *ais_frames, int *ais_ann_bad) {
+  cgf_regen_check_counts counts;
+  cgf_regen_check_counts_get((const cgf_regen_check *)check, &counts);
+  *frames = (int)counts.frames;
+  *cut_frames = (int)counts.cut_frames;
+  *frames_bad = (int)counts.frames_bad;
+  *slips = (int)counts.slips;
+  *votes = (int)counts.votes;
+  *votes_rs = (int)counts.votes_rs;
+  *ais_frames = (int)counts.ais_frames;
+  *ais_ann_bad = (int)counts.ais_ann_bad;
 }
 
 #ifdef __cplusplus

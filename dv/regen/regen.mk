@@ -18,11 +18,11 @@ REGEN_RS_BER ?= 2.0e-3
 REGEN_ERRORS := +ber=$(REGEN_BER) +rs_ber=$(REGEN_RS_BER) +ber_seed=1
 
 # The receive side switches to RS only on an announcement, so a far end that asks for RS in block 0 is
-# received in RS from block 33, and one that asks in block 1 from block 34. A transmit commit made in
-# block 0 switches the transmitter at block 33. Errors run over blocks 31 to 35, on both sides of the
-# switch. Every test with a switch simulates about 40 blocks, so conv-sf-rs also carries RS to RS in its
-# blocks 34 and 35 instead of a run of its own.
-REGEN_TESTS := conv-sf-sf conv-sf-rs conv-rs-sf mode-change lof-mid-block rst-alone preset-alone
+# received in RS from block 33, one that asks in block 1 from block 34 and one that asks before its first
+# word from block 32. A transmit commit made in block 0 switches the transmitter at block 33. Errors run
+# over blocks 31 to 35, on both sides of the switch.
+REGEN_TESTS := conv-sf-sf conv-sf-rs conv-rs-sf mode-change lof-mid-block rst-alone preset-alone slip \
+	offset-jitter ais-follow conv-rs-rs rs-join
 REGEN_ARGS_conv-sf-sf := +seed=1 +placement=spread $(REGEN_ERRORS) +ber_first=1 +blocks=3
 REGEN_ARGS_conv-sf-rs := +seed=2 +placement=short $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
 	+tx_commit=0,1,32 +far_commit=1,1 +expect_tx_rs=33 +expect_rx_rs=34
@@ -40,6 +40,29 @@ REGEN_ARGS_lof-mid-block := +seed=6 +placement=short $(REGEN_ERRORS) +ber_first=
 REGEN_ARGS_rst-alone := +seed=7 +placement=long $(REGEN_ERRORS) +ber_first=1 +blocks=2 +reset_word=5580
 REGEN_ARGS_preset-alone := +seed=8 +placement=random +place_seed=8 $(REGEN_ERRORS) +ber_first=1 +blocks=3 \
 	+preset_word=5580
+
+# The far end drops three frames at its line word 2,567, so the receive MFAS jumps by three, and 100 bits
+# go into the line at receive word 8,460, so the frame moves to another bit position. Each gives a
+# transmit slip.
+REGEN_ARGS_slip := +seed=9 +placement=spread $(REGEN_ERRORS) +ber_first=6 +blocks=6 +drop=2567,3 \
+	+bits=8460,100 +expect_slips=2
+# A bit offset of 137 from the first word, so the frame is found one word after reset, and every gearbox
+# word drawn over -32 to +32 cycles. The gaps are bunched so that the full range can be reached.
+REGEN_ARGS_offset-jitter := +seed=10 +placement=long +jitter=32 +offset=137 $(REGEN_ERRORS) +ber_first=1 \
+	+blocks=3 +expect_slips=1
+# fec_follow high and an all-ones line for frames 8 to 39: every AIS frame leaves with byte 13 0xFF and
+# no block on tx_line votes for RS
+REGEN_ARGS_ais-follow := +seed=11 +placement=short $(REGEN_ERRORS) +follow +ones=8,39 +ber_first=6 \
+	+blocks=6 +expect_ais
+# RS in and out from block 33, the far end asking before its first word with three of the eight
+# announcement bytes wrong in every block up to its switch
+REGEN_ARGS_conv-rs-rs := +seed=12 +placement=random +place_seed=12 $(REGEN_ERRORS) +far_start=1 \
+	+tx_commit=0,1,32 +ann_errors=0,32 +ber_first=32 +ber_last=34 +blocks=34 +expect_rx_rs=32 +expect_tx_rs=33
+# fec_follow high and a far end that switches to RS at MFAS 0 of the next multiframe and runs on through
+# our resets: rst_n alone in MFAS 249, then both resets in block 36. Each time the receiver joins RS on a
+# d = 63 vote and the transmitter follows.
+REGEN_ARGS_rs-join := +seed=13 +placement=spread +follow +far_start=1 +far_runs +reset_word=63545 \
+	+both_word=73540 +blocks=4 +expect_join +expect_slips=1
 
 .PHONY: test-regen
 

@@ -5,8 +5,6 @@ module tb_cgf_regen;
   localparam int D_REGEN = 5826;
   localparam int LOF_FRAMES = 3;
   localparam int RESET_CYCLES = 16;
-  localparam int FAS_TOL = 2;
-  localparam int OOF_ERRORED = 5;
   localparam int COMMIT_SLOT = 600;
   localparam int COMMIT_WORD = 600;
   localparam int PRINT_LIMIT = 40;
@@ -34,18 +32,20 @@ module tb_cgf_regen;
   import "DPI-C" function chandle cgf_regen_dpi_new(
     input int reverting,
     input int iterations,
-    input int follow
+    input int follow,
+    input int lof_frames
   );
   import "DPI-C" function void cgf_regen_dpi_free(input chandle regen);
-  import "DPI-C" function void cgf_regen_dpi_push(
+  import "DPI-C" function int cgf_regen_dpi_push(
     input chandle regen,
-    input bit [511:0] line,
-    input int sync
+    input bit [511:0] line
   );
   import "DPI-C" function int cgf_regen_dpi_pop(
     input chandle regen,
-    output bit [511:0] line
+    output bit [511:0] line,
+    output int block
   );
+  import "DPI-C" function int cgf_regen_dpi_lof(input chandle regen);
   import "DPI-C" function int cgf_regen_dpi_request(
     input chandle regen,
     input int block,
@@ -58,7 +58,9 @@ module tb_cgf_regen;
     output int decoded,
     output int ais_words,
     output int tx_mode,
-    output int rx_mode
+    output int rx_mode,
+    output int first_mfas,
+    output int between
   );
   import "DPI-C" function chandle cgf_regen_dpi_check_new();
   import "DPI-C" function void cgf_regen_dpi_check_free(input chandle check);
@@ -77,12 +79,90 @@ module tb_cgf_regen;
     output int zero_rows,
     output int zero_bad
   );
+  import "DPI-C" function void cgf_regen_dpi_check_frames(
+    input chandle check,
+    output int frames,
+    output int cut_frames,
+    output int frames_bad,
+    output int slips,
+    output int votes,
+    output int votes_rs,
+    output int ais_frames,
+    output int ais_ann_bad
+  );
 
-  typedef enum int {
-    HUNT,
-    PRESYNC,
-    SYNC
-  } frame_state_e;
+  // Gearbox whose every word is drawn over the full jitter range. The drawn cycles are sent in order, so a
+  // word takes -J only where the words before it leave room, which bunched gaps do after the gap.
+  class regen_gearbox;
+    cgf_gearbox pattern;
+    int jitter;
+    cgf_rng rng;
+    longint origin;
+    longint drawn;
+    longint words;
+    longint last_cycle;
+    longint next_cycle;
+    longint early_words;
+    longint late_words;
+    longint draws[$];
+
+    function new(placement_e placement, longint unsigned place_seed, int jitter_cycles,
+                 longint unsigned jitter_seed, longint first_cycle);
+      pattern = new(placement, place_seed, 0, jitter_seed, first_cycle);
+      jitter = jitter_cycles;
+      rng = new(jitter_seed);
+      origin = first_cycle + jitter;
+      drawn = 0;
+      words = 0;
+      last_cycle = -1;
+      early_words = 0;
+      late_words = 0;
+      next_cycle = place();
+    endfunction
+
+    function longint nominal(longint word);
+      return origin + (word / CGF_GB_WORDS) * CGF_GB_PERIOD + pattern.word_cycle[word%CGF_GB_WORDS];
+    endfunction
+
+    // Either end of the range is drawn a quarter of the time each, the rest evenly
+    function int draw();
+      int pick = rng.range(0, 3);
+      if (pick == 0) return -jitter;
+      if (pick == 1) return jitter;
+      return rng.range(-jitter, jitter);
+    endfunction
+
+    // The earliest draw is final once no later word can be drawn before it
+    function longint place();
+      longint at;
+      longint move;
+      while (draws.size() == 0 || nominal(drawn) - jitter <= draws[0]) begin
+        longint cycle_drawn = nominal(drawn) + (jitter > 0 ? draw() : 0);
+        int k = draws.size();
+        while (k > 0 && draws[k-1] > cycle_drawn) k--;
+        draws.insert(k, cycle_drawn);
+        drawn++;
+      end
+      at = draws.pop_front();
+      if (at <= last_cycle) at = last_cycle + 1;
+      move = at - nominal(words);
+      if (move > jitter || move < -jitter)
+        $fatal(1, "FAIL: gearbox word %0d moved by %0d cycles", words, move);
+      if (jitter > 0 && move == -jitter) early_words++;
+      if (jitter > 0 && move == jitter) late_words++;
+      return at;
+    endfunction
+
+    function bit tick(longint cycle);
+      if (cycle > next_cycle)
+        $fatal(1, "FAIL: gearbox word due in cycle %0d asked for in cycle %0d", next_cycle, cycle);
+      if (cycle != next_cycle) return 1'b0;
+      last_cycle = next_cycle;
+      words++;
+      next_cycle = place();
+      return 1'b1;
+    endfunction
+  endclass
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -159,28 +239,54 @@ module tb_cgf_regen;
   int expect_tx_rs = -1;
   int expect_rx_rs = -1;
 
+  // Stimulus of the slip, offset, AIS, announcement and reset cases
+  int jitter = 0;
+  int offset = 0;
+  longint drop_word = -1;
+  int drop_frames = 0;
+  longint bits_word = -1;
+  int bits_count = 0;
+  longint ones_first = -1;
+  longint ones_last = -1;
+  int ann_first = -1;
+  int ann_last = -1;
+  int far_start_mode = -1;
+  bit far_runs = 1'b0;
+  longint both_word = -1;
+  int expect_slips = -1;
+  bit expect_ais = 1'b0;
+  bit expect_join = 1'b0;
+  longint far_words = 0;
+  longint ann_errors = 0;
+  longint both_cycle = -1;
+  bit both_released = 1'b0;
+  int model_block = -1;
+  bit rx_switched = 1'b0;
+  bit tx_switched = 1'b0;
+  bit rx_switched_epoch = 1'b0;
+  bit tx_switched_epoch = 1'b0;
+  int epoch_tx_mode = 0;
+  int epoch_rx_mode = 0;
+  int frames_total = 0;
+  int cut_total = 0;
+  int frames_bad_total = 0;
+  int slips_total = 0;
+  int votes_total = 0;
+  int votes_rs_total = 0;
+  int ais_frames_total = 0;
+  int ais_ann_bad_total = 0;
+
   // Models of the current epoch (a datapath reset starts a new one with a far end restarted at MFAS 0)
   chandle far_tx;
   chandle chan;
   chandle model;
   chandle check;
-  cgf_gearbox rx_gearbox;
+  regen_gearbox rx_gearbox;
   int epoch = 0;
   longint far_slot = 0;
   int far_mode = 0;
   real chan_ber = 0.0;
 
-  // Aligner as the interface page gives it, so the model knows which words arrive in frame and multiframe
-  frame_state_e frame_state = HUNT;
-  int fas_errored = 0;
-  bit in_mf = 1'b0;
-  bit mfas_read = 1'b0;
-  bit [7:0] mfas_prev = '0;
-  bit [7:0] mfas_count = '0;
-  int mf_mismatch = 0;
-  int oof_run = 0;
-  int sync_run = 0;
-  bit lof_level = 1'b0;
   bit lof_expected = 1'b0;
   longint oof_words = 0;
 
@@ -190,6 +296,7 @@ module tb_cgf_regen;
   longint rx_total = 0;
   longint due[$];
   bit [511:0] expected[$];
+  int expected_block[$];
   bit [511:0] seen[$];
   longint tx_words = 0;
   longint tx_compared = 0;
@@ -357,6 +464,30 @@ module tb_cgf_regen;
           (reset_word >= 0 ? reset_word * CGF_GB_PERIOD / CGF_GB_WORDS + 2 * D_REGEN : 0);
   endtask
 
+  task automatic read_case_args();
+    string text;
+    void'($value$plusargs("jitter=%d", jitter));
+    void'($value$plusargs("offset=%d", offset));
+    if ($value$plusargs("drop=%s", text) && $sscanf(text, "%d,%d", drop_word, drop_frames) != 2)
+      $fatal(1, "FAIL: drop %s is not word,frames", text);
+    if ($value$plusargs("bits=%s", text) && $sscanf(text, "%d,%d", bits_word, bits_count) != 2)
+      $fatal(1, "FAIL: bits %s is not word,bits", text);
+    if ($value$plusargs("ones=%s", text) && $sscanf(text, "%d,%d", ones_first, ones_last) != 2)
+      $fatal(1, "FAIL: ones %s is not first,last frame", text);
+    if ($value$plusargs("ann_errors=%s", text) && $sscanf(text, "%d,%d", ann_first, ann_last) != 2)
+      $fatal(1, "FAIL: ann_errors %s is not first,last block", text);
+    void'($value$plusargs("far_start=%d", far_start_mode));
+    far_runs = $test$plusargs("far_runs");
+    void'($value$plusargs("both_word=%d", both_word));
+    void'($value$plusargs("expect_slips=%d", expect_slips));
+    expect_ais  = $test$plusargs("expect_ais");
+    expect_join = $test$plusargs("expect_join");
+    if (offset < 0 || offset > 511) $fatal(1, "FAIL: offset %0d outside 0..511", offset);
+    if (jitter < 0 || jitter > CGF_JITTER) $fatal(1, "FAIL: jitter %0d outside 0..%0d", jitter, CGF_JITTER);
+    if (both_word >= 0 && !$test$plusargs("watchdog="))
+      watchdog += both_word * CGF_GB_PERIOD / CGF_GB_WORDS + 2 * D_REGEN;
+  endtask
+
   // Stream check of the epoch that ends, added to the run's tallies
   task automatic close_check();
     int sfec_blocks;
@@ -366,9 +497,27 @@ module tb_cgf_regen;
     int rs_bad;
     int zero_rows;
     int zero_bad;
+    int frames;
+    int cut_frames;
+    int frames_bad;
+    int slips;
+    int votes;
+    int votes_rs;
+    int ais_frames;
+    int ais_ann_bad;
     if (check == null) return;
     cgf_regen_dpi_check_counts(check, sfec_blocks, sfec_bad, reserved_bad, rs_rows, rs_bad,
                                zero_rows, zero_bad);
+    cgf_regen_dpi_check_frames(check, frames, cut_frames, frames_bad, slips, votes, votes_rs,
+                               ais_frames, ais_ann_bad);
+    frames_total += frames;
+    cut_total += cut_frames;
+    frames_bad_total += frames_bad;
+    slips_total += slips;
+    votes_total += votes;
+    votes_rs_total += votes_rs;
+    ais_frames_total += ais_frames;
+    ais_ann_bad_total += ais_ann_bad;
     sfec_blocks_total += sfec_blocks;
     sfec_bad_total += sfec_bad;
     reserved_bad_total += reserved_bad;
@@ -381,38 +530,67 @@ module tb_cgf_regen;
   endtask
 
   task automatic start_epoch();
-    if (far_tx != null) cgf_dpi_tx_free(far_tx);
-    if (chan != null) cgf_dpi_chan_free(chan);
-    if (model != null) cgf_regen_dpi_free(model);
+    bit restart = !far_runs || far_tx == null;
+    if (restart && far_tx != null) cgf_dpi_tx_free(far_tx);
+    if (restart && chan != null) cgf_dpi_chan_free(chan);
+    if (model != null) begin
+      if (cgf_regen_dpi_lof(model) != 0) lof_expected = 1'b1;
+      cgf_regen_dpi_free(model);
+    end
     close_check();
-    far_tx = cgf_dpi_tx_new();
-    chan = cgf_dpi_chan_new(seed + 64'(epoch), 0.0);
-    model = cgf_regen_dpi_new(1, 7, int'(fec_follow));
+    model = cgf_regen_dpi_new(1, 7, int'(fec_follow), LOF_FRAMES);
     check = cgf_regen_dpi_check_new();
-    far_slot = 0;
-    far_mode = 0;
-    chan_ber = 0.0;
+    model_block = -1;
+    epoch_tx_mode = 0;
+    epoch_rx_mode = 0;
+    rx_switched_epoch = 1'b0;
+    tx_switched_epoch = 1'b0;
+    if (restart) begin
+      far_tx = cgf_dpi_tx_new();
+      chan = cgf_dpi_chan_new(seed + 64'(epoch), 0.0);
+      if (offset > 0) cgf_dpi_chan_offset(chan, offset);
+      far_slot = 0;
+      far_words = 0;
+      far_mode = 0;
+      chan_ber = 0.0;
+    end
     rx_words = 0;
     tx_words = 0;
     tx_compared = 0;
     expected.delete();
+    expected_block.delete();
     if (seen.size() != 0)
       fail($sformatf("%0d transmitted words of the last epoch never compared", seen.size()), 1'b1);
     seen.delete();
-    frame_state = HUNT;
-    fas_errored = 0;
-    in_mf = 1'b0;
-    mfas_read = 1'b0;
-    mfas_count = 8'hFF;
-    mf_mismatch = 0;
-    oof_run = 0;
-    sync_run = 0;
-    lof_level = 1'b0;
   endtask
 
   // Far end: the model transmitter with seeded client words and an optional change request
   function automatic bit [511:0] far_line();
     bit [511:0] line;
+    if (drop_word >= 0 && epoch == 0 && far_words == drop_word) begin
+      for (int k = 0; k < drop_frames * CGF_FRAME_WORDS; k++) void'(far_word());
+    end
+    line = far_word();
+
+    // Three of the eight announcement bytes of a block wrong, at frames that move from block to block
+    if (ann_first >= 0 && epoch == 0 && (far_words - 1) % CGF_FRAME_WORDS == 0) begin
+      longint frame = (far_words - 1) / CGF_FRAME_WORDS;
+      longint block = frame / CGF_BLK_FRAMES;
+      int fi = int'(frame % CGF_BLK_FRAMES);
+      int first = int'((3 * block) % CGF_BLK_FRAMES);
+      if (block >= ann_first && block <= ann_last && (fi - first + CGF_BLK_FRAMES) % CGF_BLK_FRAMES < 3) begin
+        line[511-8*CGF_ANN_BYTE-:8] = line[511-8*CGF_ANN_BYTE-:8] ^ 8'h5A;
+        ann_errors++;
+      end
+    end
+    return line;
+  endfunction
+
+  function automatic bit [511:0] far_word();
+    bit [511:0] line;
+    if (far_start_mode >= 0 && epoch == 0 && far_slot == 0 &&
+        cgf_dpi_tx_request(far_tx, far_start_mode, CGF_LEAD_MIN) != 0)
+      $fatal(1, "FAIL: far end refused its change request at the start");
     while (cgf_dpi_tx_pop(
         far_tx, line
     ) == 0) begin
@@ -426,57 +604,8 @@ module tb_cgf_regen;
       if (far_slot % CGF_BLK_INFO_WORDS == 0) far_mode = cgf_dpi_tx_mode(far_tx);
       far_slot++;
     end
+    far_words++;
     return line;
-  endfunction
-
-  // Aligner states after a received word, and the sync flag that the model takes with it
-  function automatic bit track_frame(input bit [511:0] word);
-    if (rx_words % CGF_FRAME_WORDS == 0) begin
-      int wrong = $countones(word[511-:CGF_FAS_BITS] ^ CGF_FAS);
-      bit [7:0] mfas = word[511-8*CGF_MFAS_BYTE-:8] ^ 8'hFF;
-      case (frame_state)
-        HUNT: if (wrong == 0) frame_state = PRESYNC;
-        PRESYNC: begin
-          frame_state = wrong == 0 ? SYNC : HUNT;
-          fas_errored = 0;
-        end
-        default: begin
-          if (wrong > FAS_TOL) fas_errored++;
-          else fas_errored = 0;
-          if (fas_errored == OOF_ERRORED) frame_state = HUNT;
-        end
-      endcase
-
-      // multiframe
-      mfas_count++;
-      if (frame_state != SYNC) begin
-        in_mf = 1'b0;
-        mf_mismatch = 0;
-      end else if (in_mf) begin
-        mf_mismatch = mfas == mfas_count ? 0 : mf_mismatch + 1;
-        if (mf_mismatch == OOF_ERRORED) in_mf = 1'b0;
-      end else begin
-        if (mfas_read && mfas == mfas_prev + 8'd1) in_mf = 1'b1;
-        mfas_count = mfas;
-      end
-      if (frame_state == SYNC) begin
-        mfas_prev = mfas;
-        mfas_read = 1'b1;
-      end
-
-      // loss of frame
-      if (frame_state == SYNC) begin
-        sync_run++;
-        oof_run = 0;
-      end else begin
-        oof_run++;
-        sync_run = 0;
-      end
-      if (oof_run == LOF_FRAMES) lof_level = 1'b1;
-      if (sync_run == LOF_FRAMES) lof_level = 1'b0;
-      if (lof_level) lof_expected = 1'b1;
-    end
-    return frame_state == SYNC && in_mf;
   endfunction
 
   // Next received word: far end, channel errors by block, and the FAS corruption of the loss-of-frame test
@@ -493,7 +622,9 @@ module tb_cgf_regen;
         cgf_dpi_chan_set_pattern(chan, int'(block_ber > 0.0), ber_seed, block_ber);
       chan_ber = block_ber;
     end
+    if (bits_word >= 0 && epoch == 0 && rx_words == bits_word) cgf_dpi_chan_offset(chan, bits_count);
     injected += cgf_dpi_chan_apply(chan, line, hit);
+    if (ones_first >= 0 && epoch == 0 && frame >= ones_first && frame <= ones_last) hit = '1;
     if (lof_block >= 0 && epoch == 0 && rx_words % CGF_FRAME_WORDS == 0 &&
         frame >= CGF_BLK_FRAMES * lof_block + 1 && frame <= CGF_BLK_FRAMES * lof_block + lof_frames_bad)
       hit[511-:CGF_FAS_BITS] = ~hit[511-:CGF_FAS_BITS];
@@ -514,10 +645,15 @@ module tb_cgf_regen;
       return;
     end
     word = next_rx_word();
-    sync = track_frame(word);
+    sync = cgf_regen_dpi_push(model, word) != 0;
     if (!sync) oof_words++;
-    cgf_regen_dpi_push(model, word, int'(sync));
-    while (cgf_regen_dpi_pop(model, want) != 0) expected.push_back(want);
+    begin
+      int block;
+      while (cgf_regen_dpi_pop(model, want, block) != 0) begin
+        expected.push_back(want);
+        expected_block.push_back(block);
+      end
+    end
     due.push_back(at + D_REGEN);
     rx_words++;
     rx_total++;
@@ -531,24 +667,34 @@ module tb_cgf_regen;
     int ais_words;
     int tx_mode;
     int rx_mode;
-    if (cgf_regen_dpi_block(model, block, decoded, ais_words, tx_mode, rx_mode) != 0) begin
+    int first_mfas;
+    int between;
+    if (cgf_regen_dpi_block(
+            model, block, decoded, ais_words, tx_mode, rx_mode, first_mfas, between
+        ) != 0) begin
       fail($sformatf("model has no status for block %0d", block));
       return;
     end
     if (tx_mode != 0 && first_tx_rs < 0 && epoch == 0) first_tx_rs = block;
     if (rx_mode != 0 && first_rx_rs < 0 && epoch == 0) first_rx_rs = block;
+    if (tx_mode != epoch_tx_mode) {tx_switched, tx_switched_epoch} = 2'b11;
+    if (rx_mode != epoch_rx_mode) {rx_switched, rx_switched_epoch} = 2'b11;
+    epoch_tx_mode = tx_mode;
+    epoch_rx_mode = rx_mode;
     last_tx_mode = tx_mode;
     last_rx_mode = rx_mode;
     ais_total += ais_words;
     if (!decoded) raw_blocks++;
-    if (ais_words > 0 || !decoded)
+    if (ais_words > 0 || !decoded || between || first_mfas % CGF_BLK_FRAMES != 0)
       $display(
-          "  %s epoch %0d block %0d: %0d AIS words, %s, rx mode %0d, tx mode %0d",
+          "  %s epoch %0d block %0d from MFAS %0d: %0d AIS words, %s%s, rx mode %0d, tx mode %0d",
           test_name,
           epoch,
           block,
+          first_mfas,
           ais_words,
           decoded ? "decoded" : "not decoded",
+          between ? ", encoder held" : "",
           rx_mode,
           tx_mode
       );
@@ -577,23 +723,27 @@ module tb_cgf_regen;
     while (seen.size() > 0 && expected.size() > 0) begin
       bit [511:0] got = seen.pop_front();
       bit [511:0] want = expected.pop_front();
-      int block = int'(tx_compared / CGF_BLK_WORDS);
+      int block = expected_block.pop_front();
       int decoded;
       int ais_words;
       int tx_mode;
       int rx_mode;
-      if (tx_compared % CGF_BLK_WORDS == 0) block_report(block);
+      int first_mfas;
+      int between;
+      if (block != model_block) block_report(block);
+      model_block = block;
       if (got != want)
         fail($sformatf(
-             "tx line word %0d (block %0d, frame word %0d) differs from the model, first at bit %0d",
+             "tx line word %0d (block %0d) differs from the model, first at bit %0d",
              tx_compared,
              block,
-             tx_compared % CGF_FRAME_WORDS,
              first_diff(
                  got, want
              )
              ));
-      void'(cgf_regen_dpi_block(model, block, decoded, ais_words, tx_mode, rx_mode));
+      void'(cgf_regen_dpi_block(
+          model, block, decoded, ais_words, tx_mode, rx_mode, first_mfas, between
+      ));
       cgf_regen_dpi_check_push(check, got, tx_mode);
       tx_compared++;
     end
@@ -634,6 +784,34 @@ module tb_cgf_regen;
       after_reset_tag = apb_push(1'b0, REG_SCRATCH, '0);
     end
 
+    // Both resets together in mid-traffic, the far end running on
+    if (both_word >= 0 && both_cycle < 0 && rst_n && rx_total == both_word && release_cycle >= 0) begin
+      rst_n <= 1'b0;
+      presetn <= 1'b0;
+      preset_level = 1'b0;
+      both_cycle = cycle + 1;
+      quiet_from = both_cycle + 2;
+      quiet_until = -1;
+      feeding = 1'b0;
+      while (due.size() > 0 && due[due.size()-1] >= quiet_from) void'(due.pop_back());
+    end
+    if (both_cycle >= 0 && !both_released && cycle >= both_cycle + RESET_CYCLES) begin
+      rst_n <= 1'b1;
+      presetn <= 1'b1;
+      preset_level = 1'b1;
+      both_released = 1'b1;
+      epoch++;
+      start_epoch();
+
+      // the register side starts again, so its sticky events do too
+      lof_expected = 1'b0;
+      {rx_switched, tx_switched} = 2'b00;
+      feeding = 1'b1;
+      feed_from = cycle + 1 + 3;
+      quiet_until = feed_from + D_REGEN;
+      void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
+    end
+
     // Register reset alone in mid-traffic
     if (preset_word >= 0 && preset_cycle < 0 && rx_words == preset_word) begin
       presetn <= 1'b0;
@@ -653,12 +831,14 @@ module tb_cgf_regen;
   function automatic bit run_done();
     if (reset_word >= 0 && epoch == 0) return 1'b0;
     if (preset_word >= 0 && preset_release < 0) return 1'b0;
+    if (both_word >= 0 && !both_released) return 1'b0;
     return tx_compared >= (longint'(last_block) + 1) * CGF_BLK_WORDS + 5 * CGF_FRAME_WORDS;
   endfunction
 
   task automatic report();
     logic [31:0] status;
     logic [31:0] events;
+    if (model != null && cgf_regen_dpi_lof(model) != 0) lof_expected = 1'b1;
     close_check();
     $display("%s d_regen: %0d tx line words, each D_REGEN = %0d cycles after its receive word",
              test_name, dregen_checked, D_REGEN);
@@ -672,6 +852,13 @@ module tb_cgf_regen;
         "%s transmitted stream: %0d super-FEC blocks (%0d not codewords, %0d with reserved bits set), %0d RS rows (%0d codewords not clean), %0d zero FEC rows (%0d not zero)",
         test_name, sfec_blocks_total, sfec_bad_total, reserved_bad_total, rs_rows_total,
         rs_bad_total, zero_rows_total, zero_bad_total);
+    $display(
+        "%s transmitted frames: %0d (%0d cut, %0d without FAS at word 0), %0d slips, %0d agreed votes (%0d for RS), %0d AIS frames (%0d with byte 13 not 0xFF), %0d announcement bytes made wrong",
+        test_name, frames_total, cut_total, frames_bad_total, slips_total, votes_total,
+        votes_rs_total, ais_frames_total, ais_ann_bad_total, ann_errors);
+    if (jitter > 0)
+      $display("%s jitter: %0d words at -%0d cycles and %0d at +%0d", test_name,
+               rx_gearbox.early_words, jitter, rx_gearbox.late_words, jitter);
 
     if (sfec_bad_total != 0 || reserved_bad_total != 0 || rs_bad_total != 0 || zero_bad_total != 0)
       fail("the model does not decode the transmitted stream without error", 1'b1);
@@ -682,6 +869,24 @@ module tb_cgf_regen;
     if (expect_rx_rs != first_rx_rs)
       fail($sformatf("first RS block received %0d, expected %0d", first_rx_rs, expect_rx_rs), 1'b1);
     if (lof_block >= 0 && !lof_expected) fail("the stimulus never gives loss of frame", 1'b1);
+    if (frames_bad_total != 0) fail("a transmitted frame does not start with FAS", 1'b1);
+    if (expect_slips >= 0 && slips_total < expect_slips)
+      fail($sformatf("%0d transmit slips, the stimulus must give at least %0d", slips_total, expect_slips),
+           1'b1);
+    if (expect_slips < 0 && slips_total != 0)
+      fail($sformatf("%0d transmit slips where none is due", slips_total), 1'b1);
+    if (jitter > 0 && (rx_gearbox.early_words == 0 || rx_gearbox.late_words == 0))
+      fail("the gearbox never moved a word by the full jitter both ways", 1'b1);
+    if (ann_first >= 0 && ann_errors == 0) fail("no announcement byte was made wrong", 1'b1);
+    if (expect_ais && (ais_frames_total == 0 || ais_ann_bad_total != 0 || votes_rs_total != 0))
+      fail("AIS frames missing, or sent with byte 13 other than 0xFF, or a vote for RS on tx_line",
+           1'b1);
+    if (expect_join && (!rx_switched_epoch || !tx_switched_epoch || last_rx_mode != 1 || last_tx_mode != 1))
+      fail($sformatf(
+           "after the last reset the model ends in rx mode %0d, tx mode %0d, not joined to RS",
+           last_rx_mode,
+           last_tx_mode
+           ), 1'b1);
 
     check_read(after_reset_tag, SCRATCH_VALUE, "SCRATCH in the first cycle after rst_n");
     check_read(after_preset_tag, 32'h0, "SCRATCH in the first cycle after presetn");
@@ -711,7 +916,7 @@ module tb_cgf_regen;
              1'b1);
       if (events[INT_TX_UNDERRUN] || events[INT_TX_DISCARD] || events[INT_FLIP_OOB])
         fail("INT_STATUS shows a transmit underrun, a discard or a flip out of bounds", 1'b1);
-      if (events[INT_MODE_TX] != (first_tx_rs >= 0) || events[INT_MODE_RX] != (first_rx_rs >= 0))
+      if (events[INT_MODE_TX] != tx_switched || events[INT_MODE_RX] != rx_switched)
         fail($sformatf(
              "INT_STATUS mode events tx %0b rx %0b", events[INT_MODE_TX], events[INT_MODE_RX]),
              1'b1);
@@ -725,7 +930,8 @@ module tb_cgf_regen;
     #1 rst_n = 1'b0;
     presetn = 1'b0;
     read_args();
-    rx_gearbox = new(placement, place_seed, 0, seed + 202, 2);
+    read_case_args();
+    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2);
     start_epoch();
 
     forever begin
