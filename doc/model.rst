@@ -133,16 +133,18 @@ For example, with a request for RS and L = 32 pushed during block 0, block 1 ann
 Regenerator
 -----------
 
-The regenerator model (``cgf_regen_*``) takes the aligned received line words, each with a flag saying whether the aligner was in frame and in multiframe for it, and gives the line words that ``cgf_regen_top`` must transmit. Inside it a receive model decodes the stream as above. When a block's corrected words come out, the model picks for each word the corrected word, or the received word as it arrived if any frame row of the block up to frame row 47 (its last input word) came out of sync. A word with a lane out of sync is replaced by all ones (ODU-AIS). FAS and MFAS are then written into info word 0 of every frame, MFAS being the frame count from the first word, which equals the receive MFAS count while the stream never slips.
+The regenerator model (``cgf_regen_*``) takes the raw received line words and gives the line words that ``cgf_regen_top`` must transmit, one for each word received. Its own aligner follows the rules of the interface page ("Aligner to buffer and syndrome generator"): FAS at the lowest of the 512 shifts in hunt, presync, sync with up to two wrong FAS bits, out of frame at the fifth errored FAS, multiframe from two MFAS in a row and lost at the fifth mismatch, and LOF after the given number of frames. A hunt hit is a frame word 0, so the MFAS count advances there as at any other frame word 0. The aligned words are gathered into frames on the aligner's frame word count, and a frame ends early when a hunt hit restarts the count.
 
-The block is encoded with the model's product encoder and framed by the table of the interface page ("Mode control"), so its frame rows 0 to 17 carry the previous block's parity stream, zeros or RS parity. The first block after ``cgf_regen_new`` counts as the first block after a reset. The transmit mode follows one of two rules:
+Inside it a receive model decodes the stream as above. The receive model counts frames on its own, so after a slip the regenerator feeds it filler frames until its frame in the block matches MFAS[2:0] of the next received frame. Byte 13 of a frame whose frame word 0 arrived out of frame or out of multiframe is changed to read 0xFF before the receive model sees it, so such a frame never votes. When a block's corrected words come out, the model picks for each word the corrected word, or the received word as it arrived if any frame row of the block up to frame row 47 (its last input word) came out of sync. A word with a lane out of sync is replaced by all ones (ODU-AIS). FAS, the receive MFAS count and the announcement are then written into info word 0 of every frame.
+
+The transmitted frames are the received frames, with the same lengths and MFAS. When a frame follows one that was cut short, or its MFAS is not the last one plus one, we have a transmit slip. The block in progress ends with the frame before, and the encoder is held from the slip up to the next block start after it. The frames in between go out with zeros in their super-FEC lanes and RS parity in their RS frame rows, and the block at that block start counts as the first block after a reset. A block is encoded with the model's product encoder and framed by the table of the interface page ("Mode control"), so its frame rows 0 to 17 carry the previous block's parity stream, zeros or RS parity. The first block after ``cgf_regen_new`` counts as the first block after a reset. The transmit mode follows one of two rules:
 
 * by default it changes only through ``cgf_regen_tx_request(regen, block, mode, lead)``, which the transmitter takes at the start of the given block and counts down as the terminal model does, and byte 13 is the transmitter's own announcement;
 * with ``cgf_regen_follow`` set, each block is sent in the mode it was received in and byte 13 keeps the received byte. An ODU-AIS word keeps 0xFF there, as the specification asks.
 
-The model works a block at a time, so the line words of block b come out once frame 3 of block b+1 has been pushed. Transmit slips, which need a receive frame that moves, are not modelled.
+Transmit blocks are numbered as they are sent, a block cut by a slip or begun at one counting as a block of its own. The model works a block at a time, so the line words of a block come out once frame 3 of the next block has been received.
 
-``cgf_regen_check_*`` decodes a transmitted stream, given the transmit mode of each block with its words. A super-FEC block must have every row and column syndrome zero and its 5,266 reserved stream bits zero, every RS codeword of an RS frame row must decode with no correction, and the FEC lanes of frame rows 0 to 17 of a super-FEC block after an RS block, or of the first block, must be zero. It also returns the descrambled info words. The self-test ``dv/regen/cgf_regen_test.c`` runs in ``make test-regen`` and is described in the test plan.
+``cgf_regen_check_*`` decodes a transmitted stream, given the transmit mode of each block with its words. It finds the frames by their FAS and tracks slips the way the model makes them. A whole super-FEC block must have every row and column syndrome zero and its 5,266 reserved stream bits zero, every RS codeword of a whole RS frame row must decode with no correction, and the FEC lanes of frame rows 0 to 17 of a super-FEC block after an RS block, a slip or the start, and of every super-FEC frame row from a slip to the next block start, must be zero. It also counts the frames, the cut frames, the frames without FAS at word 0, the slips, the whole blocks whose announcement bytes agree by the receive vote rule (and those that name RS), and the ODU-AIS frames with byte 13 other than 0xFF, and it returns the descrambled info words of whole frames with their MFAS. The self-test ``dv/regen/cgf_regen_test.c`` runs in ``make test-regen`` and is described in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -150,14 +152,20 @@ The model works a block at a time, so the line words of block b come out once fr
    * - Call
      - Use
    * - ``cgf_regen_new(reverting, iterations)``, ``cgf_regen_free``
-     - A regenerator that starts like one after both resets
-   * - ``cgf_regen_push(regen, line, sync)``, ``cgf_regen_pop(regen, line)``
-     - Received line word with its sync flag, expected transmit line word (1 when one was taken)
+     - A regenerator that starts like one after both resets, with ``CGF_LOF_FRAMES`` of 3
+   * - ``cgf_regen_push_raw(regen, line)``
+     - Raw received line word through the model's aligner, returns 1 when the word is in frame and in multiframe
+   * - ``cgf_regen_push(regen, line, sync)``
+     - Aligned received line word with its sync flag, frame word 0 every 255 words from the first
+   * - ``cgf_regen_pop(regen, line)``, ``cgf_regen_pop_block(regen, line, block)``
+     - Expected transmit line word (1 when one was taken), with the number of its transmit block
    * - ``cgf_regen_follow(regen, on)``, ``cgf_regen_tx_request(regen, block, mode, lead)``
      - Transmit mode rules above. A request returns 1 while another waits or counts down or while the mode follows the receiver, and -1 for a mode or lead out of range
+   * - ``cgf_regen_lof_frames(regen, frames)``, ``cgf_regen_align_status(regen, align)``
+     - LOF frame count of the aligner, and its state (in frame, in multiframe, shift, LOF, LOF seen, hunt hits)
    * - ``cgf_regen_block_status(regen, block, status)``
-     - Whether a sent block was corrected, its ODU-AIS words, its transmit mode and byte 13 of its first frame
-   * - ``cgf_regen_check_new``, ``_push(check, line, mode)``, ``_pop(check, info)``, ``_counts_get``
+     - Whether a sent block was corrected, its ODU-AIS words, its transmit and receive modes, byte 13 of its first frame, its first MFAS, whether the encoder was held, and its line words
+   * - ``cgf_regen_check_new``, ``_push(check, line, mode)``, ``_pop(check, info)``, ``_pop_mfas(check, info, mfas)``, ``_counts_get``
      - Stream check and its counts
 
 DPI API

@@ -610,11 +610,11 @@ An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged
 Regenerator top
 ---------------
 
-A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``), which decodes the received stream as the receive model does and frames and encodes the corrected words again. The testbench tracks the aligner by the rules of the interface page (hunt, presync, sync, five errored FAS, multiframe from two MFAS in a row, ``CGF_LOF_FRAMES``) and tells the model which received words arrived in frame and in multiframe, so the model sends the others as ODU-AIS. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried: every super-FEC block must be a product codeword with zero reserved bits, every RS codeword of an RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset or after an RS block must be zero. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
+A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
 
 Every test below passes, with every transmitted word leaving exactly 5,826 cycles after its received word. ``make test-regen`` (``-j 2``, on a loaded machine) took 22 CPU minutes, of which the runs are about 5 (13 to 81 CPU seconds each) and the rest is the Verilator build. That is far above the share of the CI budget meant for it.
 
-Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3 in super-FEC blocks and at 2.0e-3 in RS blocks. A far end that asks for RS in block 0 is received in RS from block 33, and a transmit commit made in block 0 switches the transmitter at block 33, so the tests with a switch run 35 blocks and put errors on blocks 31 to 35. Each of them simulates about 40 blocks, so RS to RS has no run of its own and is carried by blocks 34 and 35 of ``conv-sf-rs`` and by ``mode-change``.
+Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3 in super-FEC blocks and at 2.0e-3 in RS blocks. A far end that asks for RS in block 0 is received in RS from block 33 (from block 32 when it asks before its first word), and a transmit commit made in block 0 switches the transmitter at block 33, so the tests with a switch run 35 blocks and put errors on the blocks around the switch. Each of them simulates about 40 blocks, so ``conv-rs-rs`` and ``rs-join`` each carry more than one case.
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +625,7 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - Target
      - Status
    * - Model self-test
-     - Super-FEC relay at 3.76e-3 gives back exactly the far end's line words, and so does a relay with ``fec_follow`` across a change to RS. Super-FEC to RS, RS to super-FEC and RS to RS: every info word equals the far end's, and the stream decodes clean. A flipped info bit and a flipped bit in a zero FEC area are both seen by the stream check.
+     - Super-FEC relay at 3.76e-3 gives back exactly the far end's line words, and so does a relay with ``fec_follow`` across a change to RS. Super-FEC to RS, RS to super-FEC and RS to RS: every info word equals the far end's, and the stream decodes clean. A flipped info bit and a flipped bit in a zero FEC area are both seen by the stream check. Through the model's own aligner: three frames dropped by the far end and 100 bits put into the line (at least two slips), a bit offset of 137 from the start, and an all-ones line for frames 8 to 39 with ``fec_follow`` (LOF, byte 13 of every AIS frame 0xFF and no vote for RS). In each, the stream decodes clean with a FAS at every frame start, and every info word of the whole frames of the last blocks equals the far end's word of the same MFAS.
      - ``test-regen`` (``model``)
      - passing
    * - conv-sf-sf
@@ -656,8 +656,28 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - ``presetn`` alone at receive word 5,580: traffic untouched and bit-exact, ``SCRATCH`` back at 0 and ``ID`` read from the first cycle after release
      - ``test-regen``
      - passing
+   * - slip
+     - The far end drops three frames in block 1, so the MFAS jumps while the frame stays in place (out of multiframe at the fifth mismatch, a slip at the new MFAS), and 100 bits go into the line in block 4, so the frame moves to another bit position (out of frame, a frame cut short at the hunt hit, a second slip where the MFAS count takes the received value). The words before and after each slip are equal to the model, the blocks up to the next block start go out with zero super-FEC lanes, the block there starts with zeros in frame rows 0 to 17 and is a codeword, block 6 at 3.76e-3 is corrected, D_REGEN on every word and at least two slips on ``tx_line``.
+     - ``test-regen``
+     - written, not run
+   * - offset-jitter
+     - A bit offset of 137 from the first word, so the frame is found one word after reset and the stream starts with a slip, and every gearbox word drawn over -32 to +32 cycles with the gaps bunched after word 0 of the period. Blocks 1 to 3 at 3.76e-3, every word equal to the model, D_REGEN on every word, and words moved by exactly -32 and +32.
+     - ``test-regen``
+     - written, not run
+   * - ais-follow
+     - ``fec_follow`` high and an all-ones line for frames 8 to 39 (a dead receiver input). Loss of frame, ODU-AIS from the fifth errored FAS until the aligner is in multiframe again in block 5, every AIS frame on ``tx_line`` with byte 13 0xFF, no whole block on ``tx_line`` whose announcement vote names RS, block 6 at 3.76e-3 corrected and ``INT_STATUS.LOF`` set.
+     - ``test-regen``
+     - written, not run
+   * - conv-rs-rs
+     - The far end asks for RS before its first word and is received in RS from block 32, with three of the eight announcement bytes wrong in every block up to and including block 32 (at frames that move from block to block). A transmit commit in block 0 switches the transmitter at block 33, so blocks 33 and 34 go RS to RS, with errors at 3.76e-3 and 2.0e-3 on blocks 32 to 34.
+     - ``test-regen``
+     - written, not run
+   * - rs-join
+     - ``fec_follow`` high and a far end that switches to RS at MFAS 0 of its second multiframe and runs on through our resets. ``rst_n`` alone in MFAS 249, in the block with d = 1: the schedule is dropped, the aligner finds the frame at another position (a slip), blocks 31 and 32 are received in super-FEC and the d = 63 vote of block 32 gives RS from block 33, with the transmitter following. Both resets together in block 36: the active modes return to super-FEC, and the receiver and the transmitter join RS again on the first block after an agreed d = 63 vote. Every word equal to the model, every RS frame row on ``tx_line`` clean, the last ``STATUS`` in RS.
+     - ``test-regen``
+     - written, not run
 
-The regenerator tests keep the received frame where it was. A transmit slip (the receiver finding the frame at another position, after a loss of frame or after a reset with the far end running on) is neither modelled nor tested, and neither are a bit offset, gearbox jitter or errored announcement bytes on the regenerator. The model picks the corrected or the received words of a block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the tests keep errors out of the blocks next to a loss of frame, so that reading is not checked either.
+The model picks the corrected or the received words of a block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the tests keep errors out of the blocks next to a loss of frame or a slip, so that reading is not checked. A slip during a pending transmit change, and a slip while the receive mode is RS with ``fec_follow`` low, are not tested. The receive model decodes frame rows 0 to 17 of an RS block as not RS decoded when its block is the first after the model started, while the interface page gives ``rxa_info_prev_rs`` high for the first block after a datapath reset. No test has an RS block first after a reset, so the two have not been compared.
 
 Cover points
 ------------
