@@ -659,15 +659,19 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
    * - slip
      - The far end drops three frames in block 1, so the MFAS jumps while the frame stays in place (out of multiframe at the fifth mismatch, a slip at the new MFAS), and 100 bits go into the line in block 4, so the frame moves to another bit position (out of frame, a frame cut short at the hunt hit, a second slip where the MFAS count takes the received value). The words before and after each slip are equal to the model, the blocks up to the next block start go out with zero super-FEC lanes, the block there starts with zeros in frame rows 0 to 17 and is a codeword, block 6 at 3.76e-3 is corrected, D_REGEN on every word and at least two slips on ``tx_line``.
      - ``test-regen``
-     - written, not run
+     - failing. ``cgf_enc_chk`` (``a_index_in_order``) fires at the first slip (simulation time 22,901, at the MFAS jump), so the encoder takes an info word out of order with its reset high, where the specification holds it in reset from the slip. The run stops there.
    * - offset-jitter
      - A bit offset of 137 from the first word, so the frame is found one word after reset and the stream starts with a slip, and every gearbox word drawn over -32 to +32 cycles with the gaps bunched after word 0 of the period. Blocks 1 to 3 at 3.76e-3, every word equal to the model, D_REGEN on every word, and words moved by exactly -32 and +32.
      - ``test-regen``
-     - written, not run
-   * - ais-follow
-     - ``fec_follow`` high and an all-ones line for frames 8 to 39 (a dead receiver input). Loss of frame, ODU-AIS from the fifth errored FAS until the aligner is in multiframe again in block 5, every AIS frame on ``tx_line`` with byte 13 0xFF, no whole block on ``tx_line`` whose announcement vote names RS, block 6 at 3.76e-3 corrected and ``INT_STATUS.LOF`` set.
+     - failing. ``cgf_enc_chk`` (``a_index_in_order``) fires at simulation time 11,901, just after the slip at the second word, as in ``slip``.
+   * - jitter
+     - The jitter of ``offset-jitter`` at bit offset 0, so no slip. Blocks 1 to 3 at 3.76e-3, every word equal to the model and D_REGEN on every word. Measured: 19 words moved by exactly -32 cycles and 18 by +32.
      - ``test-regen``
-     - written, not run
+     - passing
+   * - ais-follow
+     - ``fec_follow`` high and an all-ones line for frames 8 to 39 (a dead receiver input). Loss of frame, ODU-AIS from the fifth errored FAS until the aligner is in multiframe again in block 5, every AIS frame on ``tx_line`` with byte 13 0xFF, no whole block on ``tx_line`` whose announcement vote names RS, block 6 at 3.76e-3 corrected and ``INT_STATUS.LOF`` set. Measured: 32 AIS frames, each with byte 13 0xFF, and 3 agreed votes on ``tx_line``, none for RS.
+     - ``test-regen``
+     - passing
    * - conv-rs-rs
      - The far end asks for RS before its first word and is received in RS from block 32, with three of the eight announcement bytes wrong in every block up to and including block 32 (at frames that move from block to block). A transmit commit in block 0 switches the transmitter at block 33, so blocks 33 and 34 go RS to RS, with errors at 3.76e-3 and 2.0e-3 on blocks 32 to 34.
      - ``test-regen``

@@ -22,7 +22,7 @@ REGEN_ERRORS := +ber=$(REGEN_BER) +rs_ber=$(REGEN_RS_BER) +ber_seed=1
 # word from block 32. A transmit commit made in block 0 switches the transmitter at block 33. Errors run
 # over blocks 31 to 35, on both sides of the switch.
 REGEN_TESTS := conv-sf-sf conv-sf-rs conv-rs-sf mode-change lof-mid-block rst-alone preset-alone slip \
-	offset-jitter ais-follow conv-rs-rs rs-join
+	offset-jitter jitter ais-follow conv-rs-rs rs-join
 REGEN_ARGS_conv-sf-sf := +seed=1 +placement=spread $(REGEN_ERRORS) +ber_first=1 +blocks=3
 REGEN_ARGS_conv-sf-rs := +seed=2 +placement=short $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
 	+tx_commit=0,1,32 +far_commit=1,1 +expect_tx_rs=33 +expect_rx_rs=34
@@ -50,6 +50,8 @@ REGEN_ARGS_slip := +seed=9 +placement=spread $(REGEN_ERRORS) +ber_first=6 +block
 # word drawn over -32 to +32 cycles. The gaps are bunched so that the full range can be reached.
 REGEN_ARGS_offset-jitter := +seed=10 +placement=long +jitter=32 +offset=137 $(REGEN_ERRORS) +ber_first=1 \
 	+blocks=3 +expect_slips=1
+# The same jitter on a frame that stays at bit offset 0, so no slip
+REGEN_ARGS_jitter := +seed=14 +placement=long +jitter=32 $(REGEN_ERRORS) +ber_first=1 +blocks=3
 # fec_follow high and an all-ones line for frames 8 to 39: every AIS frame leaves with byte 13 0xFF and
 # no block on tx_line votes for RS
 REGEN_ARGS_ais-follow := +seed=11 +placement=short $(REGEN_ERRORS) +follow +ones=8,39 +ber_first=6 \
