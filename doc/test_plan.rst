@@ -673,11 +673,15 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - ``test-regen``
      - passing
    * - conv-rs-rs
-     - The far end asks for RS before its first word and is received in RS from block 32, with three of the eight announcement bytes wrong in every block up to and including block 32 (at frames that move from block to block). A transmit commit in block 0 switches the transmitter at block 33, so blocks 33 and 34 go RS to RS, with errors at 3.76e-3 and 2.0e-3 on blocks 32 to 34.
+     - The far end asks for RS before its first word and is received in RS from block 32, with three of the eight announcement bytes wrong in every block up to and including block 32 (at frames that move from block to block). A transmit commit in block 0 switches the transmitter at block 33, so blocks 33 and 34 go RS to RS, with errors at 3.76e-3 and 2.0e-3 on blocks 32 to 34. Measured: 99 announcement bytes made wrong, 34 agreed votes for RS on ``tx_line``, 66 clean RS frame rows.
      - ``test-regen``
-     - written, not run
+     - passing
    * - rs-join
      - ``fec_follow`` high and a far end that switches to RS at MFAS 0 of its second multiframe and runs on through our resets. ``rst_n`` alone in MFAS 249, in the block with d = 1: the schedule is dropped, the aligner finds the frame at another position (a slip), blocks 31 and 32 are received in super-FEC and the d = 63 vote of block 32 gives RS from block 33, with the transmitter following. Both resets together in block 36: the active modes return to super-FEC, and the receiver and the transmitter join RS again on the first block after an agreed d = 63 vote. Every word equal to the model, every RS frame row on ``tx_line`` clean, the last ``STATUS`` in RS.
+     - ``test-regen``
+     - failing. ``cgf_enc_chk`` (``a_index_in_order``) fires at simulation time 198,719, at the slip after ``rst_n`` alone, as in ``slip``, so neither join is reached.
+   * - rs-join-mf
+     - As ``rs-join`` without the ``rst_n`` alone, with both resets together just before the far end's MFAS 0 of its second multiframe, its first RS block. Our framer restarts on the far end's frame and MFAS, so no slip follows. The receiver joins RS on the d = 63 vote of the first block, the transmitter follows, and the last ``STATUS`` shows RS.
      - ``test-regen``
      - written, not run
 

@@ -22,7 +22,7 @@ REGEN_ERRORS := +ber=$(REGEN_BER) +rs_ber=$(REGEN_RS_BER) +ber_seed=1
 # word from block 32. A transmit commit made in block 0 switches the transmitter at block 33. Errors run
 # over blocks 31 to 35, on both sides of the switch.
 REGEN_TESTS := conv-sf-sf conv-sf-rs conv-rs-sf mode-change lof-mid-block rst-alone preset-alone slip \
-	offset-jitter jitter ais-follow conv-rs-rs rs-join
+	offset-jitter jitter ais-follow conv-rs-rs rs-join rs-join-mf
 REGEN_ARGS_conv-sf-sf := +seed=1 +placement=spread $(REGEN_ERRORS) +ber_first=1 +blocks=3
 REGEN_ARGS_conv-sf-rs := +seed=2 +placement=short $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
 	+tx_commit=0,1,32 +far_commit=1,1 +expect_tx_rs=33 +expect_rx_rs=34
@@ -65,6 +65,11 @@ REGEN_ARGS_conv-rs-rs := +seed=12 +placement=random +place_seed=12 $(REGEN_ERROR
 # d = 63 vote and the transmitter follows.
 REGEN_ARGS_rs-join := +seed=13 +placement=spread +follow +far_start=1 +far_runs +reset_word=63545 \
 	+both_word=73540 +blocks=4 +expect_join +expect_slips=1
+
+# Both resets together at the far end's MFAS 0, its first RS block, so our framer restarts on the far end's
+# frame and MFAS and no slip follows
+REGEN_ARGS_rs-join-mf := +seed=15 +placement=spread +follow +far_start=1 +far_runs +both_word=65280 +blocks=4 \
+	+expect_join
 
 .PHONY: test-regen
 
