@@ -612,7 +612,7 @@ Regenerator top
 
 A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
 
-Every test below that is marked passing sends every transmitted word exactly 5,826 cycles after its received word. The three tests with a transmit slip (``slip``, ``offset-jitter`` and ``rs-join``) fail on the encoder checker at their first slip. The runs take 27 to 163 CPU seconds each (``conv-rs-rs`` the most), and the Verilator build of the testbench took 53 minutes of wall time with ``-j 2`` on a heavily loaded machine. That is far above the share of the CI budget meant for it.
+Every test below that is marked passing sends every transmitted word exactly 5,826 cycles after its received word. The three tests with a transmit slip (``slip``, ``offset-jitter`` and ``rs-join``) fail on the encoder checker at their first slip, and ``rs-join-mf`` misses one transmit word at the fall of both resets. The runs take 27 to 163 CPU seconds each (``conv-rs-rs`` the most), and the Verilator build of the testbench took 53 minutes of wall time with ``-j 2`` on a heavily loaded machine. That is far above the share of the CI budget meant for it.
 
 Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3 in super-FEC blocks and at 2.0e-3 in RS blocks. A far end that asks for RS in block 0 is received in RS from block 33 (from block 32 when it asks before its first word), and a transmit commit made in block 0 switches the transmitter at block 33, so the tests with a switch run 35 blocks and put errors on the blocks around the switch. Each of them simulates about 40 blocks, so ``conv-rs-rs`` and ``rs-join`` each carry more than one case.
 
@@ -683,7 +683,7 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
    * - rs-join-mf
      - As ``rs-join`` without the ``rst_n`` alone, with both resets together just before the far end's MFAS 0 of its second multiframe, its first RS block. Our framer restarts on the far end's frame and MFAS, so no slip follows. The receiver joins RS on the d = 63 vote of the first block, the transmitter follows, and the last ``STATUS`` shows RS.
      - ``test-regen``
-     - written, not run
+     - failing. The join itself matches the model (no slip, 130 clean RS frame rows, every compared word equal, ``STATUS`` 0x300), but the transmit word due in cycle 95,765, just after both resets fall, is not sent. The testbench drops only the words due from cycle 2 after the fall, as for ``rst_n`` alone, where ``rst-alone`` passes with the same accounting.
 
 The model picks the corrected or the received words of a block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the tests keep errors out of the blocks next to a loss of frame or a slip, so that reading is not checked. A slip during a pending transmit change, and a slip while the receive mode is RS with ``fec_follow`` low, are not tested. The receive model decodes frame rows 0 to 17 of an RS block as not RS decoded when its block is the first after the model started, while the interface page gives ``rxa_info_prev_rs`` high for the first block after a datapath reset. No test has an RS block first after a reset, so the two have not been compared.
 
