@@ -11,6 +11,15 @@ LINT_TARGETS :=
 FORMAL_TARGETS :=
 VLT_WAIVERS := rtl/lint_waivers.vlt
 
+# Every simulation build collects line, branch and cover point coverage, and every CI run writes
+# its own file to COV_DIR and adds it to COV_FILES
+COV_DIR := $(BUILD)/coverage
+COV_VFLAGS := --coverage-line --coverage-user
+COV_FILES =
+COV_CHECKERS := $(wildcard dv/checkers/cgf_cov_*.sv)
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+cov_run = +verilator+coverage+file+$(shell mkdir -p $(COV_DIR))$(COV_DIR)/$(1).dat
+
 # Verilator's C++ compiles go through ccache when it is installed. Paths are hashed relative to the
 # work tree, so a mutant copy below build/ reuses every object its one-line change leaves alone.
 ifneq ($(shell command -v ccache 2>/dev/null),)
@@ -24,11 +33,11 @@ endif
 # is compiled without optimization (Verilator's slow-path code already is)
 VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
 
-.PHONY: all ci lint lint-term lint-regen test elab formal mutants clean
+.PHONY: all ci lint lint-term lint-regen test elab formal mutants coverage clean
 all: ci
 
 # Mutants start once the tests have passed, so that their copies find the unit builds in the cache
-ci: lint test elab
+ci: lint test elab coverage formal
 	@$(MAKE) --no-print-directory mutants
 
 # Units whose share of the mutant table runs in CI
@@ -64,6 +73,11 @@ mutants:
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) test targets passed"
+
+# Merged coverage of the CI runs, per unit and for the whole design, and the cover points
+coverage: test
+	$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  $(sort $(COV_FILES))
 
 # SymbiYosys proofs at the reduced size, one target each (dv/formal)
 formal: $(FORMAL_TARGETS)

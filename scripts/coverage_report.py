@@ -21,17 +21,22 @@ def fail(message):
 
 
 def read_exclusions(path):
-    # <file> <line> line|branch|all <reason>, or cover <name> <reason>
+    # <file> <line>[-<last>] line|branch|all <reason>, or cover <name> <reason>
     source, cover = {}, {}
     for number, text in enumerate(open(path), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
         fields = text.split(None, 3)
+        span = re.match(r"^(\d+)(?:-(\d+))?$", fields[1]) if len(fields) > 1 else None
         if fields[0] == "cover" and len(fields) >= 3:
             cover[fields[1]] = " ".join(fields[2:])
-        elif len(fields) == 4 and fields[1].isdigit() and fields[2] in ("line", "branch", "all"):
-            source[(fields[0], int(fields[1]), fields[2])] = fields[3]
+        elif len(fields) == 4 and span and fields[2] in ("line", "branch", "all"):
+            first = int(span.group(1))
+            last = int(span.group(2) or first)
+            if last < first:
+                fail("%s:%d has an empty line range" % (path, number))
+            source[(fields[0], first, last, fields[2])] = fields[3]
         else:
             fail("%s:%d is not an exclusion: %s" % (path, number, text))
     return source, cover
@@ -98,12 +103,10 @@ def main():
     branches = collections.defaultdict(list)
     missed = []
     for (path, line, column, kind, what), count in sorted(points.items()):
-        excluded = None
-        for key in ((path, line, "all"), (path, line, kind)):
-            if key in source_excl:
-                excluded = key
+        excluded = [key for key in source_excl
+                    if key[0] == path and key[1] <= line <= key[2] and key[3] in ("all", kind)]
         if excluded:
-            used.add(excluded)
+            used.update(excluded)
             continue
         hit = count > 0
         state = lines[(path, line)]
@@ -115,7 +118,7 @@ def main():
             missed.append("%s:%d:%s %s" % (path, line, column, what))
     stale = sorted(set(source_excl) - used)
     if stale:
-        fail("exclusion matches no point: %s" % ", ".join("%s:%d %s" % key for key in stale))
+        fail("exclusion matches no point: %s" % ", ".join("%s:%d-%d %s" % key for key in stale))
 
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (path, _), (_, hit) in lines.items():

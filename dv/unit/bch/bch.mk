@@ -11,7 +11,7 @@ BCH_RTL := $(shell cat rtl/bch/cgf_bch.f)
 BCH_TB := dv/checkers/cgf_bch_chk.sv $(BCH_DIR)/tb_bch.sv $(BCH_DIR)/bch_ref.c
 BCH_MODEL_SRC := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c \
 	cgf_model_dpi.c)
-BCH_VFLAGS := --binary --timing --assert -j 2 -Irtl/include \
+BCH_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_bch $(VERILATOR_UNIT_OPT)
 
 .PHONY: test-bch test-bch-small test-bch-full test-bch-xprop lint-bch
@@ -30,11 +30,13 @@ $(BCH_OUT)/full/Vtb_bch: $(BCH_RTL) $(BCH_TB) rtl/include/*.vh $(BCH_MODEL_SRC) 
 	$(VERILATOR) $(BCH_VFLAGS) -Idv/model -CFLAGS -I$(CURDIR)/dv/model -Mdir $(BCH_OUT)/full \
 		$(BCH_RTL) $(BCH_TB) $(BCH_MODEL_SRC)
 
+COV_FILES += $(COV_DIR)/bch-small.dat $(COV_DIR)/bch-full.dat
+
 test-bch-small: $(BCH_OUT)/small/Vtb_bch
-	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2
+	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2 $(call cov_run,bch-small)
 
 test-bch-full: $(BCH_OUT)/full/Vtb_bch
-	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2
+	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2 $(call cov_run,bch-full)
 
 # Icarus starts every flop at X, which Verilator cannot show
 test-bch-xprop: $(BCH_RTL) $(BCH_DIR)/tb_bch_xprop.v

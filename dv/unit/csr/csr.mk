@@ -1,5 +1,6 @@
 # Register file unit test, register header check and lint
 TEST_TARGETS += test-csr
+COV_FILES += $(COV_DIR)/csr.dat $(COV_DIR)/csr-loop.dat
 LINT_TARGETS += lint-csr
 
 CSR_RTL := rtl/lib/cgf_rst_sync.v rtl/lib/cgf_sync.v $(addprefix rtl/csr/,cgf_csr_rst.v cgf_csr.v)
@@ -9,14 +10,14 @@ CSR_LOOP_RTL := rtl/lib/cgf_ram_1r1w.v rtl/csr/cgf_csr_loop.v
 
 $(BUILD)/csr/Vtb_cgf_csr: $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/csr/tb_cgf_csr.sv
 	@mkdir -p $(BUILD)/csr
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include \
 	  --top-module tb_cgf_csr -Mdir $(BUILD)/csr -o Vtb_cgf_csr $(VERILATOR_UNIT_OPT) \
 	  $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/csr/tb_cgf_csr.sv \
 	  > $(BUILD)/csr/build.log 2>&1 || (tail -40 $(BUILD)/csr/build.log; exit 1)
 
 $(BUILD)/csr_loop/Vtb_cgf_csr_loop: $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.sv
 	@mkdir -p $(BUILD)/csr_loop
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include \
 	  --top-module tb_cgf_csr_loop -Mdir $(BUILD)/csr_loop -o Vtb_cgf_csr_loop $(VERILATOR_UNIT_OPT) \
 	  $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.sv \
 	  > $(BUILD)/csr_loop/build.log 2>&1 || (tail -40 $(BUILD)/csr_loop/build.log; exit 1)
@@ -24,11 +25,11 @@ $(BUILD)/csr_loop/Vtb_cgf_csr_loop: $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.
 # The register header is compiled on its own so that it cannot rot
 test-csr: $(BUILD)/csr/Vtb_cgf_csr $(BUILD)/csr_loop/Vtb_cgf_csr_loop
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/cgf_regs.h
-	$(BUILD)/csr/Vtb_cgf_csr +verilator+rand+reset+2 +verilator+seed+5 > $(BUILD)/csr/test.log 2>&1 \
+	$(BUILD)/csr/Vtb_cgf_csr +verilator+rand+reset+2 +verilator+seed+5 $(call cov_run,csr) > $(BUILD)/csr/test.log 2>&1 \
 	  || { tail -30 $(BUILD)/csr/test.log; echo "test-csr: FAIL"; exit 1; }
 	@grep -q '^PASS' $(BUILD)/csr/test.log || { tail -30 $(BUILD)/csr/test.log; echo "test-csr: FAIL (no PASS line)"; exit 1; }
 	@grep -E '^(PASS|ERROR)' $(BUILD)/csr/test.log
-	$(BUILD)/csr_loop/Vtb_cgf_csr_loop +verilator+rand+reset+2 +verilator+seed+6 > $(BUILD)/csr_loop/test.log 2>&1 \
+	$(BUILD)/csr_loop/Vtb_cgf_csr_loop +verilator+rand+reset+2 +verilator+seed+6 $(call cov_run,csr-loop) > $(BUILD)/csr_loop/test.log 2>&1 \
 	  || { tail -30 $(BUILD)/csr_loop/test.log; echo "test-csr: FAIL (loop)"; exit 1; }
 	@grep -q '^PASS' $(BUILD)/csr_loop/test.log || { tail -30 $(BUILD)/csr_loop/test.log; echo "test-csr: FAIL (loop, no PASS line)"; exit 1; }
 	@grep -E '^(PASS|ERROR|csr loop)' $(BUILD)/csr_loop/test.log

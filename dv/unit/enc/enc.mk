@@ -1,5 +1,6 @@
 # Product encoder unit test and lint
 TEST_TARGETS += test-enc
+COV_FILES += $(COV_DIR)/enc.dat
 LINT_TARGETS += lint-enc
 
 ENC_RTL := rtl/lib/cgf_ram_1r1w.v rtl/enc/cgf_enc_row.v rtl/enc/cgf_enc_col.v rtl/enc/cgf_enc.v
@@ -9,12 +10,12 @@ ENC_INC := -Irtl/include -Irtl/enc
 
 test-enc:
 	@mkdir -p $(BUILD)/enc
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal $(ENC_INC) \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal $(ENC_INC) \
 	  --top-module tb_cgf_enc -Mdir $(BUILD)/enc -o Vtb_cgf_enc \
 	  -CFLAGS "-I$(CURDIR)/dv/unit/enc" $(VERILATOR_UNIT_OPT) \
 	  $(ENC_RTL) dv/checkers/cgf_enc_chk.sv dv/unit/enc/tb_cgf_enc.sv dv/unit/enc/cgf_enc_ref.c \
 	  > $(BUILD)/enc/build.log 2>&1 || (tail -40 $(BUILD)/enc/build.log; exit 1)
-	$(BUILD)/enc/Vtb_cgf_enc
+	$(BUILD)/enc/Vtb_cgf_enc $(call cov_run,enc)
 
 lint-enc:
 	$(VERILATOR) --lint-only -Wall $(ENC_INC) --top-module cgf_enc $(ENC_RTL)

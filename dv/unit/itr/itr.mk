@@ -20,19 +20,20 @@ ITR_OUT := $(ITR_BUILD)/$(ITR_BCH)_model$(ITR_MODEL)
 ITR_LINT_WAIVE := -Wno-UNUSEDPARAM
 
 TEST_TARGETS += test-itr
+COV_FILES += $(COV_DIR)/itr.dat $(COV_DIR)/itr-small.dat
 LINT_TARGETS += lint-itr
 .PHONY: test-itr test-itr-small lint-itr
 
 $(ITR_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(ITR_MODEL_SRC) \
 		$(wildcard rtl/include/*.vh rtl/itr/*.vh dv/model/*.h dv/model/*.svh)
 	@mkdir -p $(ITR_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique $(ITR_INC) $(ITR_DEFS) $(ITR_MODEL_FLAGS) \
 		--top-module tb_itr -Mdir $(ITR_OUT) -o tb_itr \
 		$(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC) $(ITR_MODEL_SRC)
 
 test-itr: $(ITR_OUT)/tb_itr test-itr-small
-	$(ITR_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 \
+	$(ITR_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(call cov_run,itr) \
 		| tee $(ITR_OUT).log
 	@grep -q '^PASS tb_itr' $(ITR_OUT).log
 
@@ -42,13 +43,13 @@ ITR_SMALL_OUT := $(ITR_BUILD)/small_$(ITR_BCH)
 
 $(ITR_SMALL_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(wildcard rtl/include/*.vh rtl/itr/*.vh)
 	@mkdir -p $(ITR_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique $(ITR_INC) $(ITR_DEFS) +define+CGF_SMALL \
 		--top-module tb_itr -Mdir $(ITR_SMALL_OUT) -o tb_itr \
 		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC)
 
 test-itr-small: $(ITR_SMALL_OUT)/tb_itr
-	$(ITR_SMALL_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 \
+	$(ITR_SMALL_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(call cov_run,itr-small) \
 		| tee $(ITR_SMALL_OUT).log
 	@grep -q '^PASS tb_itr' $(ITR_SMALL_OUT).log
 

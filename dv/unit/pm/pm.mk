@@ -11,6 +11,7 @@ PM_RS_RTL := rtl/lib/cgf_ram_1r1w.v rtl/buf/cgf_buf_rs.v rtl/pm/cgf_pm_popcnt.v 
 PM_RS_TB := dv/unit/pm/tb_pm_rs.sv
 
 TEST_TARGETS += test-pm
+COV_FILES += $(foreach s,$(PM_SEEDS),$(COV_DIR)/pm-$(s).dat $(COV_DIR)/pm-rs-$(s).dat)
 LINT_TARGETS += lint-pm
 .PHONY: test-pm lint-pm
 
@@ -27,13 +28,15 @@ $(PM_BUILD)/tb_pm_rs: $(PM_RS_RTL) $(PM_RS_TB) $(wildcard rtl/include/*.vh)
 test-pm: $(PM_BUILD)/tb_pm $(PM_BUILD)/tb_pm_rs
 	@set -e; for seed in $(PM_SEEDS); do \
 		log=$(PM_BUILD)/run_$$seed.log; \
-		if ! $(PM_BUILD)/tb_pm +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; then \
+		if ! $(PM_BUILD)/tb_pm +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+			$(call cov_run,pm-$$seed) > $$log 2>&1; then \
 			tail -n 30 $$log; echo "test-pm: FAIL (seed $$seed)"; exit 1; fi; \
 		grep '^tb_pm\|^cgf_pm_chk' $$log; \
 		grep -q '^PASS: tb_pm' $$log || { tail -n 30 $$log; echo "test-pm: FAIL (seed $$seed)"; exit 1; }; \
 		grep '^PASS' $$log; \
 		log=$(PM_BUILD)/run_rs_$$seed.log; \
-		if ! $(PM_BUILD)/tb_pm_rs +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; then \
+		if ! $(PM_BUILD)/tb_pm_rs +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+			$(call cov_run,pm-rs-$$seed) > $$log 2>&1; then \
 			tail -n 30 $$log; echo "test-pm: FAIL (tb_pm_rs seed $$seed)"; exit 1; fi; \
 		grep '^tb_pm_rs' $$log; \
 		grep -q '^PASS: tb_pm_rs' $$log || { tail -n 30 $$log; echo "test-pm: FAIL (tb_pm_rs seed $$seed)"; exit 1; }; \

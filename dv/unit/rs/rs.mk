@@ -6,6 +6,7 @@ RS_TB := dv/checkers/cgf_rs_chk.sv dv/unit/rs/tb_rs.sv
 RS_SEED ?= 1
 
 TEST_TARGETS += test-rs
+COV_FILES += $(COV_DIR)/rs.dat
 LINT_TARGETS += lint-rs
 
 .PHONY: test-rs lint-rs
@@ -14,13 +15,13 @@ $(RS_BUILD)/Vtb_rs: $(shell sed -n 's/^rtl/rtl/p' $(RS_RTL_F)) rtl/rs/cgf_rs_fun
 		rtl/include/cgf_gf8_tables.vh $(RS_TB) $(MODEL_DPI_SRCS) dv/model/cgf_model.h dv/model/cgf_model_dpi.h \
 		dv/model/cgf_model_dpi.svh dv/unit/rs/rs.mk
 	@mkdir -p $(RS_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Idv/model \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Idv/model \
 	  -f $(RS_RTL_F) $(RS_TB) $(MODEL_DPI_SRCS) --top-module tb_rs \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(VERILATOR_UNIT_OPT) --Mdir $(RS_BUILD) -o Vtb_rs
 
 # Random initial state for every register, so nothing can rely on initial values
 test-rs: $(RS_BUILD)/Vtb_rs
-	$(RS_BUILD)/Vtb_rs +seed=$(RS_SEED) +verilator+rand+reset+2 +verilator+seed+$(RS_SEED)
+	$(RS_BUILD)/Vtb_rs +seed=$(RS_SEED) +verilator+rand+reset+2 +verilator+seed+$(RS_SEED) $(call cov_run,rs)
 
 lint-rs:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -f $(RS_RTL_F) --top-module cgf_rs

@@ -13,20 +13,21 @@ RVT_BLOCKS ?= 2
 RVT_LINT_WAIVE := -Wno-UNUSEDPARAM
 
 TEST_TARGETS += test-rvt
+COV_FILES += $(COV_DIR)/rvt.dat $(COV_DIR)/rvt-small.dat
 LINT_TARGETS += lint-rvt
 .PHONY: test-rvt test-rvt-small elab-rvt-small lint-rvt
 
 $(RVT_BUILD)/tb_rvt: $(RVT_RTL) $(RVT_ITR_RTL) $(RVT_TB) $(RVT_MODEL_SRC) \
 		$(wildcard rtl/include/*.vh rtl/itr/*.vh dv/model/*.h dv/model/*.svh)
 	@mkdir -p $(RVT_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique $(RVT_INC) -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
 		--top-module tb_rvt -Mdir $(RVT_BUILD)/obj -o ../tb_rvt \
 		$(RVT_TB) $(RVT_ITR_RTL) $(RVT_RTL) $(RVT_MODEL_SRC)
 
 test-rvt: $(RVT_BUILD)/tb_rvt test-rvt-small
 	$(RVT_BUILD)/tb_rvt +blocks=$(RVT_BLOCKS) +verilator+seed+$(RVT_SEED) +verilator+rand+reset+2 \
-		| tee $(RVT_BUILD)/tb_rvt.log
+		$(call cov_run,rvt) | tee $(RVT_BUILD)/tb_rvt.log
 	@grep -q '^PASS tb_rvt' $(RVT_BUILD)/tb_rvt.log
 
 # Reduced build: cgf_rvt alone against the reverting rules, then a structural check of the netlist
@@ -34,14 +35,14 @@ RVT_SMALL_TB := dv/unit/itr/itr_tb_pkg.sv dv/checkers/cgf_rvt_chk.sv dv/unit/rvt
 
 $(RVT_BUILD)/small/tb_rvt_small: $(RVT_RTL) $(RVT_SMALL_TB) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(RVT_BUILD)/small
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique --unroll-count 4 +define+CGF_SMALL -Irtl/include \
 		--top-module tb_rvt_small -Mdir $(RVT_BUILD)/small/obj -o ../tb_rvt_small \
 		$(RVT_SMALL_TB) $(RVT_RTL)
 
 test-rvt-small: $(RVT_BUILD)/small/tb_rvt_small elab-rvt-small
 	$(RVT_BUILD)/small/tb_rvt_small +seed=$(RVT_SEED) +verilator+seed+$(RVT_SEED) \
-		+verilator+rand+reset+2 | tee $(RVT_BUILD)/small/tb_rvt_small.log
+		+verilator+rand+reset+2 $(call cov_run,rvt-small) | tee $(RVT_BUILD)/small/tb_rvt_small.log
 	@grep -q '^PASS tb_rvt_small' $(RVT_BUILD)/small/tb_rvt_small.log
 
 elab-rvt-small:

@@ -1,5 +1,6 @@
 # Frame aligner unit test and lint
 TEST_TARGETS += test-rxa
+COV_FILES += $(foreach t,$(RXA_TESTS),$(COV_DIR)/rxa-$(firstword $(subst :, ,$(t))).dat)
 LINT_TARGETS += lint-rxa
 
 RXA_RTL := $(addprefix rtl/rxa/,$(shell cat rtl/rxa/cgf_rxa.f))
@@ -12,7 +13,7 @@ RXA_MODEL_LIB := $(BUILD)/model/libcgf_model.so
 $(BUILD)/rxa/Vtb_cgf_rxa: $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
   rtl/include/cgf_frame.vh rtl/include/cgf_sched.vh $(RXA_MODEL_LIB)
 	@mkdir -p $(BUILD)/rxa
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal $(RXA_INC) \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal $(RXA_INC) \
 	  --top-module tb_cgf_rxa -Mdir $(BUILD)/rxa -o Vtb_cgf_rxa -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
 	  -LDFLAGS "-L$(CURDIR)/$(BUILD)/model -Wl,-rpath,$(CURDIR)/$(BUILD)/model -lcgf_model -lm" \
 	  $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
@@ -20,7 +21,8 @@ $(BUILD)/rxa/Vtb_cgf_rxa: $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_c
 
 test-rxa: $(BUILD)/rxa/Vtb_cgf_rxa
 	@set -e; for t in $(RXA_TESTS); do \
-	  $(BUILD)/rxa/Vtb_cgf_rxa +TEST=$${t%%:*} +SEED=$${t##*:} > $(BUILD)/rxa/$${t%%:*}.log 2>&1 \
+	  $(BUILD)/rxa/Vtb_cgf_rxa +TEST=$${t%%:*} +SEED=$${t##*:} $(call cov_run,rxa-$${t%%:*}) \
+	    > $(BUILD)/rxa/$${t%%:*}.log 2>&1 \
 	    || { tail -30 $(BUILD)/rxa/$${t%%:*}.log; echo "test-rxa: FAIL ($${t%%:*})"; exit 1; }; \
 	  grep -q '^PASS' $(BUILD)/rxa/$${t%%:*}.log || { echo "test-rxa: FAIL ($${t%%:*}, no PASS line)"; exit 1; }; \
 	  grep -E "^(PASS|$${t%%:*}:)" $(BUILD)/rxa/$${t%%:*}.log; \

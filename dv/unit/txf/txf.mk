@@ -1,5 +1,6 @@
 # Transmit framer test (framer and encoder together) and lint
 TEST_TARGETS += test-txf
+COV_FILES += $(COV_DIR)/txf.dat
 LINT_TARGETS += lint-txf
 
 TXF_RTL := rtl/scr/cgf_scr_key.v rtl/txf/cgf_txf_inj.v rtl/txf/cgf_txf_mode.v rtl/txf/cgf_txf.v
@@ -10,13 +11,13 @@ TXF_MODEL_SRC := $(addprefix dv/model/,cgf_model_dpi.c cgf_gf.c cgf_code.c cgf_d
 
 test-txf:
 	@mkdir -p $(BUILD)/txf
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Irtl/enc -Idv/model \
+	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include -Irtl/enc -Idv/model \
 	  --top-module tb_cgf_txf -Mdir $(BUILD)/txf -o Vtb_cgf_txf \
 	  -CFLAGS "-I$(CURDIR)/dv/unit/enc -I$(CURDIR)/dv/model" $(VERILATOR_UNIT_OPT) \
 	  $(TXF_TB_RTL) dv/checkers/cgf_enc_chk.sv dv/checkers/cgf_txf_chk.sv \
 	  dv/unit/txf/tb_cgf_txf.sv dv/unit/enc/cgf_enc_ref.c dv/unit/txf/cgf_txf_ref.c $(TXF_MODEL_SRC) \
 	  > $(BUILD)/txf/build.log 2>&1 || (tail -40 $(BUILD)/txf/build.log; exit 1)
-	$(BUILD)/txf/Vtb_cgf_txf
+	$(BUILD)/txf/Vtb_cgf_txf $(call cov_run,txf)
 
 lint-txf:
 	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module cgf_txf $(TXF_RTL)
