@@ -44,12 +44,12 @@ REGEN_ARGS_preset-alone := +seed=8 +placement=random +place_seed=8 $(REGEN_ERROR
 .PHONY: test-regen
 
 $(REGEN_BIN): $(REGEN_TB) $(REGEN_C) dv/model/cgf_model.h $(filter-out -f,$(REGEN_DUT)) \
-		$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh) $(REGEN_CHECKERS)
+		$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh) $(REGEN_CHECKERS) $(COV_CHECKERS)
 	@mkdir -p $(REGEN_OUT)/obj
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model \
-	  --top-module tb_cgf_regen -Mdir $(REGEN_OUT)/obj -o Vtb_cgf_regen \
+	  $(COV_VFLAGS) --top-module tb_cgf_regen -Mdir $(REGEN_OUT)/obj -o Vtb_cgf_regen \
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/top" -MAKEFLAGS OPT_FAST=-O2 \
-	  $(REGEN_DUT) $(REGEN_CHECKERS) $(REGEN_TB) $(REGEN_C) \
+	  $(REGEN_DUT) $(REGEN_CHECKERS) $(COV_CHECKERS) $(REGEN_TB) $(REGEN_C) \
 	  > $(REGEN_OUT)/build.log 2>&1 || (tail -40 $(REGEN_OUT)/build.log; exit 1)
 
 $(REGEN_SELFTEST): $(REGEN_MODEL_C) dv/model/cgf_model.h $(REGEN_DIR)/cgf_regen_test.c
@@ -67,10 +67,12 @@ regen-run-model: $(REGEN_SELFTEST)
 	@$(REGEN_SELFTEST) > $(REGEN_OUT)/model.log 2>&1 || touch $(REGEN_OUT)/model.failed
 	@cat $(REGEN_OUT)/model.log
 
+COV_FILES += $(REGEN_TESTS:%=$(COV_DIR)/regen-%.dat)
+
 regen-run-%: $(REGEN_BIN)
 	@rm -f $(REGEN_OUT)/$*.failed
 	@$(REGEN_BIN) +test=$* $(REGEN_ARGS_$*) +verilator+rand+reset+2 +verilator+seed+$(call regen_seed,$*) \
-	  > $(REGEN_OUT)/$*.log 2>&1 || touch $(REGEN_OUT)/$*.failed
+	  $(call cov_run,regen-$*) > $(REGEN_OUT)/$*.log 2>&1 || touch $(REGEN_OUT)/$*.failed
 	@grep -E '^(PASS|FAIL)|^$* ' $(REGEN_OUT)/$*.log | head -40
 
 test-regen: regen-run-model $(REGEN_RUNS)

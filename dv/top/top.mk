@@ -130,14 +130,14 @@ TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,
 # code is compiled at -O2, because raising the start-up code too costs build time and saves nothing.
 TOP_LOF_FRAMES := 24
 TOP_SRCS := $(TOP_TB) $(TOP_C) $(TOP_DIR)/cgf_top_case.h $(filter-out -f,$(TOP_DUT)) \
-	$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS)
+	$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f) $(TOP_CHECKERS) $(COV_CHECKERS)
 TOP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model --top-module tb_cgf_term \
 	-o Vtb_cgf_term -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/$(TOP_DIR)"
 
 $(TOP_BIN): $(TOP_SRCS)
 	@mkdir -p $(TOP_OUT)/obj
-	$(VERILATOR) $(TOP_VFLAGS) -MAKEFLAGS OPT_FAST=-O2 +define+CGF_TB_LOF_FRAMES=$(TOP_LOF_FRAMES) \
-	  -Mdir $(TOP_OUT)/obj $(TOP_DUT) $(TOP_CHECKERS) $(TOP_TB) $(TOP_C) \
+	$(VERILATOR) $(TOP_VFLAGS) $(COV_VFLAGS) -MAKEFLAGS OPT_FAST=-O2 +define+CGF_TB_LOF_FRAMES=$(TOP_LOF_FRAMES) \
+	  -Mdir $(TOP_OUT)/obj $(TOP_DUT) $(TOP_CHECKERS) $(COV_CHECKERS) $(TOP_TB) $(TOP_C) \
 	  > $(TOP_OUT)/build.log 2>&1 || (tail -40 $(TOP_OUT)/build.log; exit 1)
 
 # Every test runs from random initial state, each as its own target so that make -j runs them side by
@@ -146,10 +146,12 @@ $(TOP_BIN): $(TOP_SRCS)
 top_seed = $(patsubst +seed=%,%,$(filter +seed=%,$(TOP_ARGS_$(1))))
 TOP_RUNS := $(addprefix top-run-,$(TOP_TESTS))
 
+COV_FILES += $(TOP_TESTS:%=$(COV_DIR)/top-%.dat) $(COV_DIR)/top-lof.dat
+
 top-run-%: $(TOP_BIN)
 	@rm -f $(TOP_OUT)/$*.failed
 	@$(TOP_BIN) +test=$* $(TOP_ARGS_$*) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*) \
-	  > $(TOP_OUT)/$*.log 2>&1 || touch $(TOP_OUT)/$*.failed
+	  $(call cov_run,top-$*) > $(TOP_OUT)/$*.log 2>&1 || touch $(TOP_OUT)/$*.failed
 	@grep -E '^(PASS|FAIL)|^  block|^$* ' $(TOP_OUT)/$*.log | head -40
 
 test-top: $(TOP_RUNS)
@@ -162,7 +164,8 @@ test-top: $(TOP_RUNS)
 top-2000: $(TOP_BIN)
 	$(TOP_BIN) +test=top-2000 +seed=2000 +placement=random +place_seed=21 +ber=$(TOP_BER_THRESHOLD) \
 	  +ber_seed=$(TOP_BER_SEED) +ber_first=1 +pattern_base=0 +blocks=2000 +expect_clean \
-	  +verilator+rand+reset+2 +verilator+seed+2000 | tee $(TOP_OUT)/top-2000.log
+	  +verilator+rand+reset+2 +verilator+seed+2000 +verilator+coverage+file+$(TOP_OUT)/top-2000.dat \
+	  | tee $(TOP_OUT)/top-2000.log
 	@grep -q '^PASS' $(TOP_OUT)/top-2000.log
 
 # Loss of frame from frame 1 of block 2 until LOF is declared and its interrupt checked. The default
@@ -183,7 +186,7 @@ $(TOP_FULL_BIN): $(TOP_SRCS)
 
 test-top-lof: $(TOP_BIN)
 	@$(TOP_BIN) +test=lof $(TOP_ARGS_lof) +verilator+rand+reset+2 +verilator+seed+36 \
-	  > $(TOP_OUT)/lof.log 2>&1; rc=$$?; grep -E '^(PASS|FAIL)|^lof ' $(TOP_OUT)/lof.log | head -40; \
+	  $(call cov_run,top-lof) > $(TOP_OUT)/lof.log 2>&1; rc=$$?; grep -E '^(PASS|FAIL)|^lof ' $(TOP_OUT)/lof.log | head -40; \
 	  grep -q '^PASS' $(TOP_OUT)/lof.log && [ $$rc -eq 0 ]
 
 top-lof-full: $(TOP_FULL_BIN)
