@@ -88,7 +88,7 @@ def main():
         count = int(match.group(2))
         if any(k not in keys for k in ("f", "l", "t")):
             fail("point without file, line or type at line %d of %s" % (number, args.merged))
-        path = keys["f"]
+        path = os.path.normpath(keys["f"])
         if keys["t"] == "user" and COVER_FILE.match(path):
             covers[keys.get("o", "")] += count
         elif path.startswith("rtl/") and keys["t"] in ("line", "branch"):
@@ -116,9 +116,10 @@ def main():
             branches[(path, line, column, what)].append(hit)
         if not hit:
             missed.append("%s:%d:%s %s" % (path, line, column, what))
+    errors = []
     stale = sorted(set(source_excl) - used)
     if stale:
-        fail("exclusion matches no point: %s" % ", ".join("%s:%d-%d %s" % key for key in stale))
+        errors.append("exclusion matches no point: %s" % ", ".join("%s:%d-%d %s" % key for key in stale))
 
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (path, _), (_, hit) in lines.items():
@@ -133,7 +134,6 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 0.0
 
-    errors = []
     print("%-8s %17s %17s" % ("unit", "lines", "branches"))
     total = [0, 0, 0, 0]
     for unit in sorted(per_unit):
