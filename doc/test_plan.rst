@@ -662,7 +662,7 @@ The regenerator tests keep the received frame where it was. A transmit slip (the
 Cover points
 ------------
 
-Coverage runs are to collect these from the tests above, in addition to 90% of lines and branches. The ``coverage`` target is not written yet, so none has been collected.
+Each cover point is a named ``cover property`` in a bound checker of its own (``dv/checkers/cgf_cov_<unit>.sv``), named ``C<n>_<what>``, and ``make coverage`` lists the hits of every one from the merged coverage data. A cover point with no hits fails the target unless the exclusion list names it with its reason. C7 and C11 have no cover property yet and are listed there as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +711,27 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - Mode change in each direction, vote with errored announcements
      - test-top mode-change
 
+Coverage
+--------
+
+Every Verilator build of a unit or top testbench is made with ``--coverage-line --coverage-user``, and every CI run of it writes its own file to ``build/coverage`` (``+verilator+coverage+file+``). ``make coverage`` runs ``make test`` first, merges the files of all CI runs with ``verilator_coverage --write`` into ``build/coverage/merged.dat`` and reads the figures from that file with ``scripts/coverage_report.py``. It fails on a missing coverage file, a line of the merged file it cannot parse, a shipped unit with no points, or a whole-design figure below 90%, and it prints every unit below 90%.
+
+Verilator's line coverage puts a point on every block and on each arm of an ``if``, a ``case`` and a ``?:``. We count a source line as covered when any point on it was hit, and a branch as covered when its point was hit. The branches are the ``if``, ``else``, ``elsif``, ``case`` item and ``?:`` arm points. Instances of one module are merged, so a line counts as covered when any instance in any run reached it, in the full or the reduced build. Points are grouped by the folder under ``rtl/`` (``cgf_core`` and both tops form the group ``top``, the shared functions and tables of ``rtl/include`` their own).
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one line or line range each with its reason. An exclusion that matches no point fails the target, so the list cannot go stale. The list holds the entries of the generated GF tables (each entry is a ``case`` item, and which entries a run looks up depends on its data) and the two cover points above.
+
+The figures of the last ``make coverage`` are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Lines
+     - Branches
+   * - see below
+     - not yet collected
+     - not yet collected
+
 Make targets
 ------------
 
@@ -722,7 +743,7 @@ Make targets
      - When
      - Status
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the terminal build and on each unit, waivers with reasons (the regenerator build does not exist yet)
+     - Verilator ``-Wall`` and slang on the terminal and regenerator builds and on each unit, waivers with reasons
      - CI
      - passing
    * - ``test``
@@ -734,12 +755,12 @@ Make targets
      - CI
      - passing
    * - ``coverage``
-     - Line, branch and the cover points above
-     - CI once every unit runs at the top
-     - not yet written
+     - Line and branch coverage of the merged CI runs, 90% of the whole design for each, and the cover points above
+     - CI
+     - written, not run to the end (see "Coverage")
    * - ``formal``
      - SymbiYosys at the reduced size (``CGF_SMALL``): one tx line word per request, one rxa completion per first pulse, no bank clash in the buffer and bitmaps, half-passes never overlap, a started block finishes within a stated bound. Each property also runs as SVA in Verilator.
-     - CI once every unit runs at the top
+     - CI (``make ci`` runs it after ``coverage``)
      - not yet written
    * - ``mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each against its test. The plan is 30. The 22 drawn so far cover the seven built units (three or four each), and the other eight are kept for the units not built yet.
@@ -749,5 +770,42 @@ Make targets
      - The threshold and bound runs above
      - outside CI
      - see the rows above
+
+CI time
+~~~~~~~
+
+``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage`` and ``formal``, then ``mutants``. ``.ci/run`` on a clean clone with 8 cores last took 43.7 minutes wall and 180 CPU minutes with package installs, before coverage and formal joined. The budget with both in is about 100 CPU minutes and 30 minutes wall, with about 10 of those kept for ``formal``, so the other targets should come to about 85. CI is above that budget. The largest parts, measured target by target on that run, are ``test-top`` with ``test-top-lof`` (about 35 CPU minutes, most of it the Verilator build), ``mutants`` (about 27), ``test-regen`` (about 21, again mostly the build) and ``elab`` of the two builds (about 12).
+
+Coverage adds no build of its own. It instruments the builds the tests already make and adds one merge. The figures below were taken with a private, empty compiler cache on a machine shared with other builds (load average about 30 on 8 cores, memory exhausted at times). CPU time is user plus system of the make target, and under that load it varies by about 20% between runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - CPU seconds
+     - Note
+   * - ``test-enc``
+     - 113
+     - coverage on
+   * - ``test-txf``
+     - 114
+     - coverage on
+   * - ``test-csr``
+     - 43
+     - coverage on (52 with coverage off, inside the spread)
+   * - ``test-mode``
+     - 6.5
+     - coverage on
+   * - ``test-rxa``
+     - 195
+     - coverage on
+   * - ``elab``, terminal build alone
+     - more than 708
+     - stopped by the out-of-memory killer before it finished
+   * - build of the ``test-top`` testbench (``-O2``)
+     - more than 1,900
+     - verilation and the two compile units, stopped before it finished
+
+Two cuts were tried and not kept, because neither could be measured to the end. The first is one Verilator build for both top testbenches, with a wrapper holding ``tb_cgf_term`` and ``tb_cgf_regen``, each idle unless ``+tb=`` names it, so that the units the two cores share are compiled once. Its verilation passed lint and was stopped by the out-of-memory killer at 3.5 GB. The second is one Yosys run that elaborates both tops. Because ``read_slang`` flattens each top, such a run still flattens the core twice, so little saving is expected from it.
 
 Every mutant drawn so far was killed when its unit's rows were run (M01 to M22, ``make mutants``). The two rows of ``cgf_pm`` (M27 and M28) were killed by ``test-pm``.
