@@ -70,7 +70,10 @@ def main():
     if not os.path.isfile(args.exclusions):
         fail("no exclusion list %s" % args.exclusions)
     tool = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
-    merge = subprocess.run([tool, "--write", args.merged] + args.files, capture_output=True, text=True)
+    try:
+        merge = subprocess.run([tool, "--write", args.merged] + args.files, capture_output=True, text=True)
+    except OSError as error:
+        fail("cannot run %s: %s" % (tool, error))
     if merge.returncode != 0 or not os.path.isfile(args.merged):
         fail("%s --write: %s" % (tool, merge.stderr.strip() or merge.returncode))
 
