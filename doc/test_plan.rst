@@ -720,7 +720,7 @@ Verilator's line coverage puts a point on every block and on each arm of an ``if
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one line or line range each with its reason. An exclusion that matches no point fails the target, so the list cannot go stale. The list holds the entries of the generated GF tables (each entry is a ``case`` item, and which entries a run looks up depends on its data) and the two cover points above.
 
-The figures of the last ``make coverage`` are below.
+``make coverage`` has not been run to the end yet, because the terminal and regenerator testbenches have not been rebuilt with coverage, so there are no whole-design figures. The partial figures below come from the coverage files of ``test-csr``, ``test-enc``, ``test-mode``, ``test-rxa`` and ``test-txf`` alone, merged and read by ``scripts/coverage_report.py`` with the committed exclusions. A line counts when it holds at least one point, so a continuous assignment without ``?:`` has none. The ``include`` group holds the shared GF functions, which none of these units calls.
 
 .. list-table::
    :header-rows: 1
@@ -728,9 +728,27 @@ The figures of the last ``make coverage`` are below.
    * - Group
      - Lines
      - Branches
-   * - see below
-     - not yet collected
-     - not yet collected
+   * - ``csr``
+     - 81 of 81 (100%)
+     - 93 of 93 (100%)
+   * - ``enc``
+     - 79 of 81 (97.5%)
+     - 75 of 75 (100%)
+   * - ``include``
+     - 0 of 14
+     - 0 of 4
+   * - ``lib``
+     - 8 of 8 (100%)
+     - 8 of 8 (100%)
+   * - ``rxa``
+     - 113 of 113 (100%)
+     - 147 of 149 (98.7%)
+   * - ``scr``
+     - 2 of 2 (100%)
+     - 4 of 4 (100%)
+   * - ``txf``
+     - 86 of 87 (98.9%)
+     - 91 of 99 (91.9%)
 
 Make targets
 ------------
