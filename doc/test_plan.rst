@@ -817,6 +817,9 @@ Coverage adds no build of its own. It instruments the builds the tests already m
    * - ``test-rxa``
      - 195
      - coverage on
+   * - ``test-syn``
+     - more than 1,240
+     - coverage on, stopped before it finished. One compile unit of the start-up code (``-O1`` from the build's ``-CFLAGS``) had taken 20.7 CPU minutes on its own.
    * - ``elab``, terminal build alone
      - more than 708
      - stopped by the out-of-memory killer before it finished
