@@ -12,6 +12,23 @@ LINT_TARGETS :=
 FORMAL_TARGETS :=
 VLT_WAIVERS := rtl/lint_waivers.vlt
 
+# With COVERAGE=1 every simulation build collects line, branch and cover point coverage, and every
+# test run writes its own file to COV_DIR and adds it to COV_FILES. make coverage sets it for a build
+# of its own below $(BUILD)/cov, so the CI builds stay uninstrumented.
+COVERAGE ?= 0
+COV_DIR ?= $(BUILD)/coverage
+COV_FILES =
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+ifeq ($(COVERAGE),1)
+COV_VFLAGS := --coverage-line --coverage-user
+COV_CHECKERS := $(wildcard dv/checkers/cgf_cov_*.sv)
+cov_run = +verilator+coverage+file+$(shell mkdir -p $(COV_DIR))$(COV_DIR)/$(1).dat
+else
+COV_VFLAGS :=
+COV_CHECKERS :=
+cov_run =
+endif
+
 # Verilator's C++ compiles go through ccache when it is installed. Paths are hashed relative to the
 # work tree, so a mutant copy below build/ reuses every object its one-line change leaves alone.
 ifneq ($(shell command -v ccache 2>/dev/null),)
@@ -25,11 +42,11 @@ endif
 # is compiled without optimization (Verilator's slow-path code already is)
 VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
 
-.PHONY: all ci lint lint-term lint-regen lint-format test elab formal mutants clean
+.PHONY: all ci lint lint-term lint-regen lint-format test elab formal mutants coverage clean
 all: ci
 
 # Mutants start once the tests have passed, so that their copies find the unit builds in the cache
-ci: lint test elab
+ci: lint test elab formal
 	@$(MAKE) --no-print-directory mutants
 
 # Units whose share of the mutant table runs in CI
@@ -77,6 +94,14 @@ mutants:
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) test targets passed"
+
+# Merged coverage of the test runs, per unit and for the whole design, and the cover points
+COV_BUILD := $(BUILD)/cov
+
+coverage:
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) COV_DIR=$(COV_BUILD)/coverage
+	$(PYTHON) scripts/coverage_report.py --merged $(COV_BUILD)/coverage/merged.dat \
+	  --exclusions $(COV_EXCLUSIONS) $(sort $(subst $(COV_DIR)/,$(COV_BUILD)/coverage/,$(COV_FILES)))
 
 # SymbiYosys proofs at the reduced size, one target each (dv/formal)
 formal: $(FORMAL_TARGETS)
