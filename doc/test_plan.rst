@@ -789,10 +789,10 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - 7 s
      - ``formal-csr``
    * - ``cgf_csr`` pulse
-     - With ``rst_n`` pulses of any width, the datapath is never in reset while the register side samples it, and no commit reaches it in reset. Fails, see below.
+     - With ``rst_n`` pulses of any width, the datapath is never in reset while the register side samples it, and no commit reaches it in reset
      - unbounded (induction, 12)
      - smtbmc yices
-     - 2 s (fails)
+     - 2 s
      - ``formal-csr``
    * - ``cgf_rxa`` frame
      - Frame position, state and errored-FAS count equal the reference. Sync one frame after a hunt hit when that FAS is exact, hunt otherwise, hunt at the fifth FAS in a row with more than two wrong bits, ``sts_oof`` one cycle after the state, ``sts_lof`` set after 2,568 frame starts out of frame in a row and cleared after 2,568 in frame.
@@ -813,7 +813,7 @@ The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a
 
 Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate`` and ``explain``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
 
-The ``pulse`` task fails on the RTL and is kept as a known issue. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 leaves the datapath in reset in cycle 8 while ``csr_dp_hold`` is low, so the register side samples a datapath in reset. The hold is taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changes again within three clocks opens the hold early. The interface page sets no minimum width for ``rst_n`` alone.
+The ``pulse`` task found a fault in the reset sequencer. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 left the datapath in reset in cycle 8 while ``csr_dp_hold`` was low, so the register side sampled a datapath in reset. The hold was taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changed again within three clocks opened the hold early. The hold now ends only when every stage of the chain has seen the release, and the task passes.
 Coverage
 --------
 
