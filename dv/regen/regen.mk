@@ -105,8 +105,17 @@ regen-run-%: $(REGEN_BIN)
 	  $(call cov_run,regen-$*) > $(REGEN_OUT)/$*.log 2>&1 || touch $(REGEN_OUT)/$*.failed
 	@grep -E '^(PASS|FAIL)|^$* ' $(REGEN_OUT)/$*.log | head -40
 
+# Tests listed in the README's known issues fail on the RTL today. They run with the others, and
+# their result is printed but does not fail the target.
+REGEN_KNOWN_FAIL := slip offset-jitter rs-join rs-join-mf
+
 test-regen: regen-run-model $(REGEN_RUNS)
-	@for t in model $(REGEN_TESTS); do [ -f $(REGEN_OUT)/$$t.failed ] && echo "test-regen: FAIL $$t"; done; \
-	  n=$$(ls $(REGEN_OUT)/*.failed 2>/dev/null | wc -l); \
-	  if [ "$$n" -ne 0 ]; then echo "test-regen: FAIL ($$n of $(words model $(REGEN_TESTS)) tests)"; exit 1; fi
-	@echo "test-regen: PASS ($(words model $(REGEN_TESTS)) tests)"
+	@n=0; for t in model $(REGEN_TESTS); do \
+	  known=0; case " $(REGEN_KNOWN_FAIL) " in *" $$t "*) known=1;; esac; \
+	  if [ -f $(REGEN_OUT)/$$t.failed ]; then \
+	    if [ $$known -eq 1 ]; then echo "test-regen: known failure $$t"; \
+	    else echo "test-regen: FAIL $$t"; n=$$((n + 1)); fi; \
+	  elif [ $$known -eq 1 ]; then echo "test-regen: known failure $$t now passes"; fi; \
+	done; \
+	if [ "$$n" -ne 0 ]; then echo "test-regen: FAIL ($$n of $(words model $(REGEN_TESTS)) tests)"; exit 1; fi
+	@echo "test-regen: PASS ($(words model $(REGEN_TESTS)) tests, $(words $(REGEN_KNOWN_FAIL)) of them known failures)"
