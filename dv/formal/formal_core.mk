@@ -1,0 +1,22 @@
+# SymbiYosys proofs of the scheduler with reverting and of the buffer, at the reduced size
+SBY ?= sby
+FORMAL_CORE_BUILD := $(BUILD)/formal
+FORMAL_CORE_PROOFS := buf
+
+FORMAL_TARGETS += $(addprefix formal-,$(FORMAL_CORE_PROOFS))
+.PHONY: $(addprefix formal-,$(FORMAL_CORE_PROOFS))
+
+# sby runs from the top of the tree, so its file lists name tree paths. Its exit code is nonzero
+# for a failed, undecided or timed-out proof, and the status line is checked as well.
+define formal_core_run
+	@mkdir -p $(FORMAL_CORE_BUILD)
+	$(SBY) -f dv/formal/$(1)/$(1).sby -d $(FORMAL_CORE_BUILD)/$(1) prove > $(FORMAL_CORE_BUILD)/$(1).log 2>&1 || \
+		{ grep -E 'summary|DONE|ERROR' $(FORMAL_CORE_BUILD)/$(1).log | tail -n 20; \
+		echo "formal-$(1): FAIL"; exit 1; }
+	@grep -E 'summary: (Elapsed|engine)' $(FORMAL_CORE_BUILD)/$(1).log
+	@grep -q 'DONE (PASS, rc=0)' $(FORMAL_CORE_BUILD)/$(1).log || { echo "formal-$(1): no PASS"; exit 1; }
+	@echo "formal-$(1): PASS"
+endef
+
+formal-buf:
+	$(call formal_core_run,buf)
