@@ -1,7 +1,7 @@
 # SymbiYosys proofs of the scheduler with reverting and of the buffer, at the reduced size
 SBY ?= sby
 FORMAL_CORE_BUILD := $(BUILD)/formal
-FORMAL_CORE_PROOFS := buf
+FORMAL_CORE_PROOFS := itr buf
 
 FORMAL_TARGETS += $(addprefix formal-,$(FORMAL_CORE_PROOFS))
 .PHONY: $(addprefix formal-,$(FORMAL_CORE_PROOFS))
@@ -17,6 +17,9 @@ define formal_core_run
 	@grep -q 'DONE (PASS, rc=0)' $(FORMAL_CORE_BUILD)/$(1).log || { echo "formal-$(1): no PASS"; exit 1; }
 	@echo "formal-$(1): PASS"
 endef
+
+formal-itr:
+	$(call formal_core_run,itr)
 
 formal-buf:
 	$(call formal_core_run,buf)
