@@ -711,6 +711,36 @@ Coverage runs are to collect these from the tests above, in addition to 90% of l
      - Mode change in each direction, vote with errored announcements
      - test-top mode-change
 
+Formal proofs
+-------------
+
+The proofs run SymbiYosys at the reduced size (``CGF_SMALL``: GF(2^5), a 16 by 16 block), read through ``read_slang``. A harness under ``dv/formal/<proof>`` instantiates the units, leaves their inputs free apart from the stated assumptions and checks immediate assertions, and the same properties run as concurrent SVA in the unit's bound checker in the Verilator tests. A proof that fails, stays undecided or runs past its timeout fails its target. Run times are the CPU seconds that sby reports, measured on a loaded machine. Each proof was checked against a fault planted in a copy of the RTL (a cut that leaves the pipeline valid bits set, a bitmap read that ignores a pending write, a pacing shift by two), and each fault failed its proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 12 12 8 8
+
+   * - Proof
+     - Property
+     - Depth
+     - Engine
+     - Run time
+     - Target
+   * - ``cgf_itr`` with ``cgf_rvt``
+     - Solver results, column parity updates, syndromes and ``buf_rd_start`` free, handoffs in the order that ``cgf_syn_chk`` checks. No group of a half-pass is in flight when the next half-pass issues, and every syndrome write-back, flip event, fold, solver result, veto and record write carries the running half-pass. The undos taken at a column-pass issue were announced three cycles earlier for that pass and group. A decoded block ends exactly ``CGF_DECODE_CYCLES`` after its ``syn_hand_c`` or one cycle after a cut, never later, and a cut leaves nothing in flight. The syndrome store and flip matrix are replaced by free outputs, since the schedule never reads them.
+     - unbounded (k-induction, depth 3, with helper invariants)
+     - smtbmc yices
+     - 3 s
+     - ``formal-itr``
+   * - ``cgf_buf`` pacing and bitmap
+     - The pacing ring returns the ``rxa_first`` pulse of any chosen cycle exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` - 12 cycles later (the 12 cycles of the read pipeline follow it), with the ring RAM replaced by a model whose read data are free except at the one tracked word. A flip bitmap gives its one-port banks at most one of a fetch, an update read and an update write in a cycle, and every update write follows its own read in the cycle before, with any request pattern.
+     - unbounded (k-induction, depth 3)
+     - smtbmc yices
+     - 4 s
+     - ``formal-buf``
+
+Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant (every stored syndrome equals that of the received block XOR the flip bitmap at each half-pass boundary) has no proof and is checked against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
+
 Make targets
 ------------
 
