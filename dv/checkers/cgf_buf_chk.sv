@@ -272,3 +272,40 @@ bind cgf_buf cgf_buf_chk u_cgf_buf_chk (
     .buf_out_err     (buf_out_err),
     .buf_out_oof     (buf_out_oof)
 );
+
+// Read-modify-write of a bitmap update, proved at the reduced size by formal-buf (dv/formal/buf)
+module cgf_buf_bitmap_chk #(
+    parameter int TileW = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic upd_col,
+    input logic [TileW-1:0] upd_pair,
+    input logic upd_rd,
+    input logic upd_wr,
+    input logic wr_first,
+    input logic wr_col,
+    input logic [TileW-1:0] wr_pair
+);
+
+  // An update write follows its own read in the cycle before
+  a_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_wr && !wr_first |-> $past(upd_rd) && $past(upd_col) == wr_col && $past(upd_pair) == wr_pair)
+  else $error("cgf_buf: bitmap write without its read in the cycle before");
+
+endmodule
+
+bind cgf_buf_bitmap cgf_buf_bitmap_chk #(
+    .TileW(TILE_W)
+) u_cgf_buf_bitmap_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .upd_col(buf_bm_upd_col),
+    .upd_pair(buf_bm_upd_pair),
+    .upd_rd(buf_bm_upd_rd),
+    .upd_wr(buf_bm_upd_wr),
+    .wr_first(buf_bm_wr_first_q),
+    .wr_col(buf_bm_wr_col_q),
+    .wr_pair(buf_bm_wr_pair_q)
+);
