@@ -25,7 +25,18 @@ module cgf_itr_chk (
     res_valid,
     flip_valid,
     blk_start,
-    blk_done
+    blk_done,
+    blk_decoded,
+    blk_uncorr,
+    cut,
+    vld,
+    hp_upd,
+    hp_ev,
+    hp_fold,
+    ev_valid,
+    res_pass,
+    res_col,
+    veto
 );
   `include "cgf_code.vh"
   `include "cgf_sched.vh"
@@ -58,6 +69,17 @@ module cgf_itr_chk (
   input logic flip_valid;
   input logic blk_start;
   input logic blk_done;
+  input logic blk_decoded;
+  input logic blk_uncorr;
+  input logic cut;
+  input logic [16:1] vld;
+  input logic [3:0] hp_upd;
+  input logic [3:0] hp_ev;
+  input logic [3:0] hp_fold;
+  input logic ev_valid;
+  input logic [2:0] res_pass;
+  input logic res_col;
+  input logic [CGF_NSOLV-1:0] veto;
 
   localparam logic [2:0] StateHidden = 3'd1;
   localparam int LastGroup = CGF_GROUPS - 1;
@@ -161,6 +183,45 @@ module cgf_itr_chk (
       pre_group, 3
   ));
 
+  // The properties below are proved at the reduced size by formal-itr (dv/formal/itr)
+  logic decoding;
+  assign decoding = state == 3'd3 || state == 3'd4;
+
+  // Half-passes drain: nothing of one half-pass is in flight when the next one issues
+  a_drained :
+  assert property ((iss && grp == 0) |-> vld == '0 && !bch_in_valid && !res_valid && !flip_valid);
+
+  // Syndrome write-backs, flip events, folds and results belong to the running half-pass
+  a_upd_own :
+  assert property ((vld[2] && hp_upd[0] && !kill) |-> hp_upd == hp && busy);
+  a_ev_own :
+  assert property (ev_valid |-> hp_ev == hp && busy);
+  a_fold_own :
+  assert property (fold |-> hp_fold == hp && busy);
+  a_res_own :
+  assert property (res_valid |-> res_pass == 3'(hp[3:1] + 1) && res_col == hp[0] && busy);
+  a_veto_own :
+  assert property ((ev_valid && veto != '0) |-> hp[0]);
+
+  // A decoded block ends one cycle after a cut or exactly CGF_DECODE_CYCLES after handoff C
+  int age;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age <= 0;
+    else if (start_c) age <= 1;
+    else if (decoding) age <= age + 1;
+  end
+  a_age_bound :
+  assert property (decoding |-> age < CGF_DECODE_CYCLES);
+  a_done_age :
+  assert property ((blk_done && blk_decoded) |-> $past(cut) || age == CGF_DECODE_CYCLES);
+  a_start_alone :
+  assert property (!(blk_start && blk_done));
+
+  // A cut leaves nothing in flight
+  a_cut_clean :
+  assert property (cut |=> blk_done && blk_decoded && blk_uncorr && vld == '0 && !bch_in_valid &&
+                   !res_valid && !flip_valid && !pre_valid && !decoding);
+
 endmodule
 
 bind cgf_itr cgf_itr_chk u_itr_chk (
@@ -189,5 +250,16 @@ bind cgf_itr cgf_itr_chk u_itr_chk (
     .res_valid(itr_res_valid),
     .flip_valid(itr_flip_valid),
     .blk_start(itr_blk_start),
-    .blk_done(itr_blk_done)
+    .blk_done(itr_blk_done),
+    .blk_decoded(itr_blk_decoded),
+    .blk_uncorr(itr_blk_uncorr),
+    .cut(itr_cut),
+    .vld(itr_vld_q),
+    .hp_upd(itr_hp_tag_q[2]),
+    .hp_ev(itr_hp_tag_q[14]),
+    .hp_fold(itr_hp_tag_q[16]),
+    .ev_valid(itr_ev_valid_s14),
+    .res_pass(itr_res_pass),
+    .res_col(itr_res_col),
+    .veto(rvt_veto)
 );
