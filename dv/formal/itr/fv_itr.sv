@@ -243,14 +243,17 @@ module fv_itr (
   logic [AgeW-1:0] age;
   logic cut_d;
   logic kill_d;
+  logic finish_d;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       age <= '0;
       cut_d <= 1'b0;
       kill_d <= 1'b0;
+      finish_d <= 1'b0;
     end else begin
       cut_d <= cut;
       kill_d <= kill;
+      finish_d <= u_itr.itr_finish;
       if (start_c) age <= AgeW'(1);
       else if (decoding) age <= age + 1'b1;
     end
@@ -326,6 +329,7 @@ module fv_itr (
   logic a_age_bound_ok;
   logic a_done_fixed_ok;
   logic a_start_alone_ok;
+  logic a_finish_done_ok;
   logic h_tail_ok;
   logic h_pass_ok;
   logic h_issue_ok;
@@ -359,6 +363,7 @@ module fv_itr (
     // cycle after a cut, and never runs past that
     a_age_bound_ok = (!decoding || age < AgeW'(CGF_DECODE_CYCLES));
     a_done_fixed_ok = (!(itr_blk_done && itr_blk_decoded) || cut_d || age == AgeW'(CGF_DECODE_CYCLES));
+    a_finish_done_ok = (!finish_d || (itr_blk_done && itr_blk_decoded));
     a_start_alone_ok = (!(itr_blk_start && itr_blk_done));
 
     // Helper invariants for induction
@@ -407,6 +412,8 @@ module fv_itr (
       assert (a_done_fixed_ok);
       a_start_alone :
       assert (a_start_alone_ok);
+      a_finish_done :
+      assert (a_finish_done_ok);
       h_tail :
       assert (h_tail_ok);
       h_pass :
