@@ -216,6 +216,8 @@ module cgf_itr_chk (
   assert property ((blk_done && blk_decoded) |-> $past(cut) || age == CGF_DECODE_CYCLES);
   a_start_alone :
   assert property (!(blk_start && blk_done));
+  a_finish_done :
+  assert property (finish |=> blk_done && blk_decoded);
 
   // A cut leaves nothing in flight
   a_cut_clean :
