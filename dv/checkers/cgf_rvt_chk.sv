@@ -19,7 +19,9 @@ module cgf_rvt_chk (
     rec_re,
     rec_raddr,
     rec_we,
-    rec_waddr
+    rec_waddr,
+    res_pass,
+    rec_pass
 );
   `include "cgf_code.vh"
 
@@ -45,6 +47,8 @@ module cgf_rvt_chk (
   input logic [CGF_GW:0] rec_raddr;
   input logic rec_we;
   input logic [CGF_GW:0] rec_waddr;
+  input logic [2:0] res_pass;
+  input logic [2:0] rec_pass;
 
   default clocking @(posedge clk);
   endclocking
@@ -103,6 +107,11 @@ module cgf_rvt_chk (
   a_store_apart :
   assert property ((rec_re && rec_we) |-> rec_raddr != rec_waddr);
 
+  // A record is written for the column result of the cycle before, with that result's pass.
+  // Together with a_res_own of cgf_itr_chk this keeps records inside their half-pass (formal-itr).
+  a_rec_from_result :
+  assert property (rec_we |-> $past(res_valid && res_col) && rec_pass == $past(res_pass));
+
 endmodule
 
 bind cgf_rvt cgf_rvt_chk u_rvt_chk (
@@ -125,5 +134,7 @@ bind cgf_rvt cgf_rvt_chk u_rvt_chk (
     .rec_re(rvt_rec_re_u0),
     .rec_raddr(rvt_rec_raddr_u0),
     .rec_we(rvt_rec_we_r1),
-    .rec_waddr(rvt_rec_waddr_r1)
+    .rec_waddr(rvt_rec_waddr_r1),
+    .res_pass(itr_res_pass),
+    .rec_pass(rvt_pass_r1)
 );
