@@ -806,6 +806,18 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - smtbmc yices
      - 1 s
      - ``formal-rxa``
+   * - ``cgf_itr`` with ``cgf_rvt``
+     - Solver results, column parity updates, syndromes and ``buf_rd_start`` free, handoffs in the order that ``cgf_syn_chk`` checks. No group of a half-pass is in flight when the next half-pass issues, and every syndrome write-back, flip event, fold, solver result, veto and record write carries the running half-pass. The undos taken at a column-pass issue were announced three cycles earlier for that pass and group. A decoded block ends exactly ``CGF_DECODE_CYCLES`` after its ``syn_hand_c`` or one cycle after a cut, never later, and a cut leaves nothing in flight. The syndrome store and flip matrix are replaced by free outputs, since the schedule never reads them.
+     - unbounded (k-induction, depth 3, with helper invariants)
+     - smtbmc yices
+     - 6 s
+     - ``formal-itr``
+   * - ``cgf_buf`` pacing and bitmap
+     - The pacing ring returns the ``rxa_first`` pulse of any chosen cycle exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` - 12 cycles later (the 12 cycles of the read pipeline follow it), with the ring RAM replaced by a model whose read data are free except at the one tracked word. A flip bitmap gives its one-port banks at most one of a fetch, an update read and an update write in a cycle, and every update write follows its own read in the cycle before, with any request pattern.
+     - unbounded (k-induction, depth 3)
+     - smtbmc yices
+     - 3 s
+     - ``formal-buf``
 
 The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
 
@@ -853,6 +865,10 @@ Exclusions are kept in ``dv/coverage/exclusions.txt``, one line or line range ea
      - 86 of 87 (98.9%)
      - 91 of 99 (91.9%)
 
+
+The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``).
+
+Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant (every stored syndrome equals that of the received block XOR the flip bitmap at each half-pass boundary) has no proof and is checked against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
 
 Make targets
 ------------
