@@ -224,7 +224,7 @@ module cgf_buf_readout (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_rd_start <= 1'b0;
-      buf_rd_slot  <= {SLOT_W{1'b0}};
+      buf_rd_slot <= {SLOT_W{1'b0}};
       buf_ro_pm_start <= 1'b0;
       buf_ro_pm_start_slot <= {SLOT_W{1'b0}};
     end else begin
@@ -361,14 +361,14 @@ module cgf_buf_readout (
 
   // Columns 993 to 1022 hold row parity, which is never output but counted. Column 1023 is padding.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CGF_GRID-1:0] buf_ro_row = buf_ro_slices_twice[CGF_TILE*buf_ro_tile_s7+:CGF_GRID];
+  wire [  CGF_GRID-1:0] buf_ro_row = buf_ro_slices_twice[CGF_TILE*buf_ro_tile_s7+:CGF_GRID];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Row parity flips, three cycles after the row request
-  assign buf_ro_row_req = buf_ro_new_row;
+  assign buf_ro_row_req  = buf_ro_new_row;
   assign buf_ro_row_slot = buf_ro_slot_s4;
-  assign buf_ro_row_num = buf_ro_row_last;
-  assign buf_ro_row_par = buf_ro_row[CGF_COLS-1:CGF_INFO_COLS];
+  assign buf_ro_row_num  = buf_ro_row_last;
+  assign buf_ro_row_par  = buf_ro_row[CGF_COLS-1:CGF_INFO_COLS];
   reg [CGF_INFO_COLS-1:0] buf_ro_prev_row_q;
   reg [CGF_INFO_COLS-1:0] buf_ro_last_row_q;
 
