@@ -60,3 +60,34 @@ lint-buf:
 	$(SLANG) -q -Irtl/include -D CGF_SMALL --top cgf_buf $(BUF_RTL)
 	$(SLANG) -q -Irtl/include --top tb_buf $(BUF_RTL) $(BUF_TB)
 	$(SLANG) -q -Irtl/include -D CGF_SMALL --top tb_buf $(BUF_RTL) $(BUF_TB)
+
+# Generic Yosys cell counts, without ABC, of the parts of cgf_buf. The RAM wrappers are the ASAP7
+# ones, so an array of 4,096 bits or less is counted in flops and the macros are black boxes.
+# Each part is one submodule, and cgf_buf itself is run with its submodules as black boxes. The
+# three bitmaps are one part counted once. It runs outside CI, one Yosys after the other.
+BUF_AREA_OUT := $(BUF_BUILD)/area
+BUF_AREA_MEM_KB ?= 6000000
+BUF_AREA_FLOPS := -cell $$_DFF_P_ 01 -cell $$_DFF_PN0_ 01 -cell $$_DFF_PN1_ 01
+BUF_AREA_MACROS := $(wildcard rtl/lib/asap7/models/fake*.v)
+BUF_AREA_RTL := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v rtl/lib/asap7/cgf_asap7_sp.v \
+	rtl/lib/asap7/cgf_asap7_rf.v $(wildcard rtl/lib/asap7/models/*.v) $(filter-out rtl/lib/%,$(BUF_RTL))
+BUF_AREA_BLACK := $(foreach macro,$(BUF_AREA_MACROS),--blackboxed-module $(basename $(notdir $(macro))))
+BUF_AREA_PARTS := cgf_buf_pace cgf_buf_delay cgf_buf_flips cgf_buf_bitmap cgf_buf_readout cgf_buf_rs \
+	cgf_buf_par
+
+# $(1) top, $(2) read options
+define buf_area_run
+	ulimit -v $(BUF_AREA_MEM_KB) && $(YOSYS) -q -l $(BUF_AREA_OUT)/$(1).log \
+		-p 'read_slang -Irtl/include $(BUF_AREA_BLACK) $(2) $(BUF_AREA_RTL) --top $(1); \
+		synth -flatten -noabc -noshare -top $(1); \
+		dfflegalize $(BUF_AREA_FLOPS); opt_clean; tee -o $(BUF_AREA_OUT)/$(1).stat stat'
+
+endef
+
+.PHONY: area-buf
+
+area-buf:
+	@mkdir -p $(BUF_AREA_OUT)
+	$(call buf_area_run,cgf_buf,$(foreach part,$(BUF_AREA_PARTS),--blackboxed-module $(part)))
+	$(foreach part,$(BUF_AREA_PARTS),$(call buf_area_run,$(part),))
+	@grep -H -E '^ +[0-9]+ cells$$' $(BUF_AREA_OUT)/*.stat

@@ -27,3 +27,27 @@ test-syn: $(SYN_BUILD)/Vtb_cgf_syn
 lint-syn:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -f $(SYN_RTL_F) --top-module cgf_syn
 	$(SLANG) -q --top cgf_syn -f $(SYN_RTL_F)
+
+# Generic Yosys cell counts, without ABC, of the parts of cgf_syn: each submodule alone, and
+# cgf_syn itself with its submodules as black boxes. It runs outside CI, one Yosys after the other.
+SYN_AREA_OUT := $(SYN_BUILD)/area
+SYN_AREA_MEM_KB ?= 6000000
+SYN_AREA_FLOPS := -cell $$_DFF_P_ 01 -cell $$_DFF_PN0_ 01 -cell $$_DFF_PN1_ 01
+SYN_AREA_PARTS := cgf_syn_col cgf_syn_irow cgf_syn_rows cgf_syn_par cgf_syn_cpar
+
+# $(1) top, $(2) read options
+define syn_area_run
+	ulimit -v $(SYN_AREA_MEM_KB) && $(YOSYS) -q -l $(SYN_AREA_OUT)/$(1).log \
+		-p 'read_slang $(2) -f $(SYN_RTL_F) --top $(1); \
+		synth -flatten -noabc -noshare -top $(1); \
+		dfflegalize $(SYN_AREA_FLOPS); opt_clean; tee -o $(SYN_AREA_OUT)/$(1).stat stat'
+
+endef
+
+.PHONY: area-syn
+
+area-syn:
+	@mkdir -p $(SYN_AREA_OUT)
+	$(call syn_area_run,cgf_syn,$(foreach part,$(SYN_AREA_PARTS),--blackboxed-module $(part)))
+	$(foreach part,$(SYN_AREA_PARTS),$(call syn_area_run,$(part),))
+	@grep -H -E '^ +[0-9]+ cells$$' $(SYN_AREA_OUT)/*.stat
