@@ -60,7 +60,21 @@ module cgf_buf_flips (
   reg [PAIR_W+SLOT_W+1:0] buf_flp_pend_tag_q;
   reg [MAP_W-1:0] buf_flp_pend_map_q;
 
-  // Rotate each component into bank order
+  // Rotate each component into bank order, up by P tiles, one stage per bit of P
+  function automatic [CGF_GRID-1:0] cgf_buf_rotate;
+    input [CGF_GRID-1:0] line;
+    input [PAIR_W-1:0] pair;
+    integer t;
+    begin
+      cgf_buf_rotate = line;
+      for (t = 0; t < PAIR_W; t = t + 1) begin
+        if (pair[t])
+          cgf_buf_rotate = (cgf_buf_rotate << (CGF_TILE << t)) |
+              (cgf_buf_rotate >> (CGF_GRID - (CGF_TILE << t)));
+      end
+    end
+  endfunction
+
   wire [MAP_W-1:0] buf_flp_rot;
   wire [MAP_W-1:0] buf_flp_held;
   wire buf_flp_partner;
@@ -68,9 +82,9 @@ module cgf_buf_flips (
   genvar k;
   generate
     for (k = 0; k < CGF_NSOLV; k = k + 1) begin : g_rot
-      wire [2*CGF_GRID-1:0] buf_flp_twice = {2{itr_flip_map[k*CGF_GRID+:CGF_GRID]}};
-      assign buf_flp_rot[k*CGF_GRID+:CGF_GRID] =
-          buf_flp_twice[CGF_GRID-CGF_TILE*buf_flp_pair+:CGF_GRID];
+      assign buf_flp_rot[k*CGF_GRID+:CGF_GRID] = cgf_buf_rotate(
+          itr_flip_map[k*CGF_GRID+:CGF_GRID], buf_flp_pair
+      );
       assign buf_flp_held[k*CGF_GRID+:CGF_GRID] = buf_flp_partner ?
           buf_flp_pend_map_q[k*CGF_GRID+:CGF_GRID] : {CGF_GRID{1'b0}};
     end
