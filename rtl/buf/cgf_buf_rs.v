@@ -199,31 +199,24 @@ module cgf_buf_rs (
   wire [REC_W-1:0] rd_data;
   wire [CNT_REC_W-1:0] rd_cnt;
 
+  // The counts share the records' macros, which have 63 bits to spare
+  wire [CNT_REC_W+REC_W-1:0] rd_entry;
+
   cgf_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(REC_W)
+      .WIDTH(CNT_REC_W + REC_W)
   ) u_records (
       .clk      (clk),
       .ram_re   (rd_fetch),
       .ram_raddr(rd_addr),
-      .ram_rdata(rd_data),
+      .ram_rdata(rd_entry),
       .ram_we   (rec_ok_slot),
       .ram_waddr(rec_addr),
-      .ram_wdata(rec_data)
+      .ram_wdata({cnt_data, rec_data})
   );
 
-  cgf_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(CNT_REC_W)
-  ) u_counts (
-      .clk      (clk),
-      .ram_re   (rd_fetch),
-      .ram_raddr(rd_addr),
-      .ram_rdata(rd_cnt),
-      .ram_we   (rec_ok_slot),
-      .ram_waddr(rec_addr),
-      .ram_wdata(cnt_data)
-  );
+  assign rd_data = rd_entry[REC_W-1:0];
+  assign rd_cnt  = rd_entry[CNT_REC_W+REC_W-1:REC_W];
 
   reg buf_rs_fresh_s5;
 
