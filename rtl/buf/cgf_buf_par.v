@@ -295,7 +295,6 @@ module cgf_buf_par (
   wire [CGF_PWW-1:0] buf_par_col_word = buf_par_col_bit[15:9];
   wire buf_par_col_read = buf_par_run_q && (buf_par_phase_q == PH_READ);
   wire [CGF_WORD-1:0] buf_par_col_rdata[0:COL_BANKS-1];
-  wire [CGF_WORD-1:0] buf_par_col_ordered[0:COL_BANKS-1];
 
   generate
     for (s = 0; s < COL_BANKS; s = s + 1) begin : g_col
@@ -318,25 +317,36 @@ module cgf_buf_par (
           .ram_waddr(buf_par_wr_col_addr),
           .ram_wdata(rxa_par_data)
       );
-
-      // Word k0 + s of the window, k0 being the tile column's first word
-      wire [1:0] buf_par_from = buf_par_col_word[1:0] + BANK;
-      assign buf_par_col_ordered[s] = buf_par_col_rdata[buf_par_from];
     end
   endgenerate
 
-  // The chunk starts 12 bits past a multiple of 64 in the window, because 29,580 does
-  wire [3*CGF_WORD-1:0] buf_par_col_window = {
-    stream_order(buf_par_col_ordered[2]),
-    stream_order(buf_par_col_ordered[1]),
-    stream_order(buf_par_col_ordered[0])
+  // In bank order the four words k0 to k0+3 of the tile column sit turned by k0 mod 4 words, and
+  // the chunk starts 12 bits past a multiple of 64, because 29,580 does. One rotation by
+  // 512 (k0 mod 4) + 64 off + 12 takes the chunk out, largest step first so that later steps
+  // only keep the bits the chunk needs.
+  wire [COL_BANKS*CGF_WORD-1:0] buf_par_col_banks = {
+    stream_order(buf_par_col_rdata[3]),
+    stream_order(buf_par_col_rdata[2]),
+    stream_order(buf_par_col_rdata[1]),
+    stream_order(buf_par_col_rdata[0])
   };
-  wire [2:0] buf_par_col_off = buf_par_col_bit[8:6];
+  wire [4:0] buf_par_col_turn = {buf_par_col_word[1:0], buf_par_col_bit[8:6]};
+  reg [COL_BANKS*CGF_WORD-1:0] buf_par_col_window;
   reg [CHUNK_W-1:0] buf_par_chunk_q;
+  integer t;
+
+  always @* begin
+    buf_par_col_window = {buf_par_col_banks[11:0], buf_par_col_banks[COL_BANKS*CGF_WORD-1:12]};
+    for (t = 4; t >= 0; t = t - 1) begin
+      if (buf_par_col_turn[t])
+        buf_par_col_window = (buf_par_col_window >> (64 << t)) |
+            (buf_par_col_window << (COL_BANKS * CGF_WORD - (64 << t)));
+    end
+  end
 
   always @(posedge clk) begin
     if (buf_par_run_q && (buf_par_phase_q == PH_CHUNK))
-      buf_par_chunk_q <= buf_par_col_window[64*buf_par_col_off+12+:CHUNK_W];
+      buf_par_chunk_q <= buf_par_col_window[CHUNK_W-1:0];
   end
 
   // Fetched rows come back two cycles after the fetch
