@@ -172,6 +172,7 @@ module cgf_syn (
   wire [CGF_RW-1:0] syn_irow_row_s2;
   wire syn_irow_next_s2;
   wire syn_irow_load_s2;
+  wire syn_irow_end_s2;
   wire [CGF_SW-1:0] syn_irow_first;
   wire [CGF_SW-1:0] syn_irow_second;
   wire syn_prec_v_s2;
@@ -204,6 +205,7 @@ module cgf_syn (
       .syn_irow_row_s2(syn_irow_row_s2),
       .syn_irow_next_s2(syn_irow_next_s2),
       .syn_irow_load_s2(syn_irow_load_s2),
+      .syn_irow_end_s2(syn_irow_end_s2),
       .syn_irow_first(syn_irow_first),
       .syn_irow_second(syn_irow_second)
   );
@@ -233,6 +235,7 @@ module cgf_syn (
       .syn_irow_row_s2(syn_irow_row_s2),
       .syn_irow_next_s2(syn_irow_next_s2),
       .syn_irow_load_s2(syn_irow_load_s2),
+      .syn_irow_end_s2(syn_irow_end_s2),
       .syn_irow_first(syn_irow_first),
       .syn_irow_second(syn_irow_second),
       .syn_prec_v_s2(syn_prec_v_s2),

@@ -13,6 +13,7 @@ module cgf_syn_irow (
     syn_irow_row_s2,
     syn_irow_next_s2,
     syn_irow_load_s2,
+    syn_irow_end_s2,
     syn_irow_first,
     syn_irow_second
 );
@@ -39,6 +40,7 @@ module cgf_syn_irow (
   output reg [CGF_RW-1:0] syn_irow_row_s2;
   output reg syn_irow_next_s2;
   output reg syn_irow_load_s2;
+  output reg syn_irow_end_s2;
   output wire [CGF_SW-1:0] syn_irow_first;
   output wire [CGF_SW-1:0] syn_irow_second;
 
@@ -91,6 +93,7 @@ module cgf_syn_irow (
   always @(posedge clk) begin
     syn_irow_row_s2 <= syn_info_row_s1;
     syn_irow_next_s2 <= syn_has_next;
+    syn_irow_end_s2 <= syn_info_col_s1 >= SYN_WRAP[SYN_CW-1:0];
     syn_irow_load_s2 <= syn_info_col_s1 == 0 || (syn_info_row_s1 == 0 && syn_info_col_s1 == CGF_VZ[SYN_CW-1:0]);
     syn_sum_first_s2 <= syn_sum_all ^ syn_sum_next;
     syn_sum_next_s2 <= syn_sum_next;
