@@ -197,6 +197,8 @@ module cgf_syn (
   cgf_syn_irow u_irow (
       .clk(clk),
       .rst_n(rst_n),
+      .syn_info_start(syn_info_start),
+      .syn_info_col_q(syn_info_col_q),
       .syn_info_v_s1(syn_info_v_s1),
       .syn_info_data_s1(syn_info_data_s1),
       .syn_info_col_s1(syn_info_col_s1),

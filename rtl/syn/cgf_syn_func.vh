@@ -93,13 +93,26 @@ function automatic [CGF_SW*32-1:0] syn_mask_all;
   end
 endfunction
 
-// x mod (2^m - 1) for x below 2^(m+3)
-function automatic [CGF_M-1:0] syn_mod_q;
-  input [CGF_M+2:0] x;
-  reg [CGF_M:0] t;
+// x times a constant matrix in the layout of syn_cmat
+function automatic [CGF_M-1:0] syn_lin;
+  input [CGF_M-1:0] x;
+  input [CGF_M*CGF_M-1:0] mat;
+  integer j;
   begin
-    t = {1'b0, x[CGF_M-1:0]} + {{(CGF_M - 2) {1'b0}}, x[CGF_M+2:CGF_M]};
-    if (t >= CGF_Q[CGF_M:0]) t = t - CGF_Q[CGF_M:0];
-    syn_mod_q = t[CGF_M-1:0];
+    for (j = 0; j < CGF_M; j = j + 1) syn_lin[j] = ^(x & mat[CGF_M*j+:CGF_M]);
+  end
+endfunction
+
+// x^(2^k) as an XOR matrix in the layout of syn_cmat
+function automatic [CGF_M*CGF_M-1:0] syn_frob_mat;
+  input integer k;
+  integer i;
+  integer j;
+  reg [CGF_M-1:0] p;
+  begin
+    for (i = 0; i < CGF_M; i = i + 1) begin
+      p = cgf_gf_alpha(i * (1 << k));
+      for (j = 0; j < CGF_M; j = j + 1) syn_frob_mat[CGF_M*j+i] = p[j];
+    end
   end
 endfunction
