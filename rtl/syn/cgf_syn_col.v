@@ -61,27 +61,28 @@ module cgf_syn_col (
     syn_second_s2 <= syn_row0 && syn_info_col_s1 == SYN_COL_SECOND;
   end
 
-  // Horner step on positions 0 to 511, then the turn by one word
-  reg  [SYN_VW-1:0] syn_sc_q;
-  wire [SYN_VW-1:0] syn_sc_next;
+  // Horner step on positions 0 to 511, then the turn by one word. A loop, not a generate, so
+  // that simulators keep it rolled.
+  reg [SYN_VW-1:0] syn_sc_q;
+  reg [SYN_VW-1:0] syn_sc_next;
+  reg [CGF_SW-1:0] syn_step;
+  integer k;
+  integer src;
 
-  genvar k;
-  generate
-    for (k = 0; k < CGF_INFO_COLS; k = k + 1) begin : g_pos
-      localparam integer SRC = (k + CGF_WORD) % CGF_INFO_COLS;
-
-      if (SRC < CGF_WORD) begin : g_step
-        localparam SECOND = SRC < SYN_WRAP;
-        wire syn_load = syn_first_s2 || (syn_second_s2 && SECOND);
-
-        assign syn_sc_next[CGF_SW*k+:CGF_SW] = (syn_load ? {CGF_SW{1'b0}} : syn_horner(
-            syn_sc_q[CGF_SW*SRC+:CGF_SW]
-        )) ^ {3{{(CGF_M - 1) {1'b0}}, syn_bits_s2[SRC]}};
-      end else begin : g_hold
-        assign syn_sc_next[CGF_SW*k+:CGF_SW] = syn_sc_q[CGF_SW*SRC+:CGF_SW];
+  always @(*) begin
+    syn_sc_next = syn_sc_q;
+    syn_step = {CGF_SW{1'b0}};
+    for (k = 0; k < CGF_INFO_COLS; k = k + 1) begin
+      src = (k + CGF_WORD) % CGF_INFO_COLS;
+      if (src < CGF_WORD) begin
+        syn_step = (syn_first_s2 || (syn_second_s2 && src < SYN_WRAP)) ? {CGF_SW{1'b0}} :
+            syn_horner(syn_sc_q[CGF_SW*src+:CGF_SW]);
+        syn_sc_next[CGF_SW*k+:CGF_SW] = syn_step ^ {3{{(CGF_M - 1) {1'b0}}, syn_bits_s2[src]}};
+      end else begin
+        syn_sc_next[CGF_SW*k+:CGF_SW] = syn_sc_q[CGF_SW*src+:CGF_SW];
       end
     end
-  endgenerate
+  end
 
   always @(posedge clk) begin
     if (syn_v_s2) syn_sc_q <= syn_sc_next;
