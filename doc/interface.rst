@@ -902,10 +902,10 @@ Column syndromes from the syndrome generator are partial. They cover rows 0 to 9
      - Valid with each strobe. Every info and parity word of the block so far arrived in sync, in order and with no word missing (see below).
    * - ``syn_col``
      - 1023 x 30
-     - Partial column syndromes, column c in bits 30c+29:30c.
+     - Partial column syndromes, column c in bits 30c+29:30c. They are in this order only at the strobes that load them (with ``syn_hand_ok`` high). Between the strobes the information columns are held rotated inside ``cgf_syn``.
    * - ``syn_row``
      - 986 x 30
-     - Row syndromes of the information rows, row r in bits 30r+29:30r.
+     - Row syndromes of the information rows, row r in bits 30r+29:30r. Row r is written once its last column has arrived, and it holds the previous block's value before that.
    * - ``syn_prow``
      - 30 x 30
      - Row syndromes of the column parity rows 986 to 1015, row 986+p in bits 30p+29:30p.
