@@ -12,9 +12,11 @@ endfunction
 function automatic [CGF_SW-1:0] syn_horner;
   input [CGF_SW-1:0] s;
   begin
-    syn_horner = {syn_xtime(syn_xtime(syn_xtime(syn_xtime(syn_xtime(s[CGF_S5_LSB+:CGF_M]))))),
-                  syn_xtime(syn_xtime(syn_xtime(s[CGF_S3_LSB+:CGF_M]))),
-                  syn_xtime(s[CGF_S1_LSB+:CGF_M])};
+    syn_horner = {
+      syn_xtime(syn_xtime(syn_xtime(syn_xtime(syn_xtime(s[CGF_S5_LSB+:CGF_M]))))),
+      syn_xtime(syn_xtime(syn_xtime(s[CGF_S3_LSB+:CGF_M]))),
+      syn_xtime(s[CGF_S1_LSB+:CGF_M])
+    };
   end
 endfunction
 
@@ -48,7 +50,8 @@ function automatic [CGF_SW-1:0] syn_wgmul;
   input [CGF_SW-1:0] b;
   integer i;
   begin
-    for (i = 0; i < 3; i = i + 1) syn_wgmul[CGF_M*i+:CGF_M] = cgf_gf_mul(a[CGF_M*i+:CGF_M], b[CGF_M*i+:CGF_M]);
+    for (i = 0; i < 3; i = i + 1)
+    syn_wgmul[CGF_M*i+:CGF_M] = cgf_gf_mul(a[CGF_M*i+:CGF_M], b[CGF_M*i+:CGF_M]);
   end
 endfunction
 
