@@ -495,6 +495,176 @@ GF(2^10), so the testbench compares against its own whole-pass reference decoder
 invariant at every half-pass boundary. It takes about one CPU minute including the build and
 is part of ``make test-itr``.
 
+Syndrome generator and buffer area
+----------------------------------
+
+``cgf_syn`` and ``cgf_buf`` mapped to 477,956 and 913,995 ASAP7 cells, which together with
+``cgf_itr`` puts the design well above the plan's 1.5 million. ``make area-syn`` and
+``make area-buf`` break both units into parts the same way as ``make area-itr``: each submodule
+is synthesized alone with generic Yosys cells and without ABC, and the unit itself is run with
+its submodules as black boxes. Two things differ. The flops are legalized to the plain and
+asynchronous-reset kinds that ASAP7 has (``dfflegalize``), so a flop enable or a synchronous
+clear is counted as the mux or gate it becomes in the mapped netlist. And ``cgf_buf`` is read
+with the ASAP7 RAM wrappers, so an array of 4,096 bits or less is counted as flops and the
+macros are black boxes that count one cell each. The bitmap part is one ``cgf_buf_bitmap``, and
+the unit holds three. Most runs take a minute or two, and the flip merger took about 15 minutes
+on a loaded machine. The before column is the previous RTL run through the same commands.
+
+.. list-table:: Generic cells of ``cgf_syn`` by part (``make area-syn``)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Before
+     - After
+     - Change
+   * - Column syndromes (``cgf_syn_col``)
+     - 125,313
+     - 81,630
+     - -43,683
+   * - Row contributions of an info word (``cgf_syn_irow``)
+     - 23,897
+     - 16,060
+     - -7,837
+   * - Row syndromes (``cgf_syn_rows``)
+     - 274,978
+     - 119,757
+     - -155,221
+   * - Parity stream (``cgf_syn_par``)
+     - 38,794
+     - 38,794
+     - 0
+   * - Column parity updates (``cgf_syn_cpar``)
+     - 11,276
+     - 11,276
+     - 0
+   * - Word tracking and handoffs in ``cgf_syn``
+     - 1,618
+     - 1,618
+     - 0
+   * - Total
+     - 475,876
+     - 269,135
+     - -206,741
+
+.. list-table:: Generic cells of ``cgf_buf`` by part (``make area-buf``)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Before
+     - After
+     - Change
+   * - Flip merger (``cgf_buf_flips``)
+     - 273,982
+     - 228,400
+     - -45,582
+   * - Three bitmaps (``cgf_buf_bitmap``, 97,945 each, 128 macros each)
+     - 293,835
+     - 293,835
+     - 0
+   * - RS corrections (``cgf_buf_rs``, 33 macros)
+     - 51,024
+     - 38,790
+     - -12,234
+   * - Readout (``cgf_buf_readout``)
+     - 34,913
+     - 34,913
+     - 0
+   * - Received parity store (``cgf_buf_par``, 48 macros)
+     - 17,321
+     - 16,808
+     - -513
+   * - Delay buffer (``cgf_buf_delay``, 42 macros)
+     - 4,229
+     - 4,229
+     - 0
+   * - Pacing (``cgf_buf_pace``, one macro)
+     - 343
+     - 343
+     - 0
+   * - Slot bases and port activity in ``cgf_buf``
+     - 208
+     - 208
+     - 0
+   * - Total
+     - 675,855
+     - 617,526
+     - -58,329
+
+Both units spent most of their logic on steps that were built once per syndrome entry, per
+column or per lane, although a cycle only ever needs a few of them. Six of those were reduced.
+None changes a port, a latency or a handoff, and every value that the next unit takes (at a
+strobe with ``syn_hand_ok`` high, or with a valid) is the same as before.
+
+The column syndromes of ``cgf_syn`` were stepped in place. An info word was rotated onto its 993
+columns by a 10-stage barrel shifter, and each column had its own touch and load flags and a mux
+that picked between the Horner step and the held value. Now the state itself is kept rotated.
+Position k holds column (c0 + k) mod 993, where c0 is the first column of the next word, so a
+word always lands on positions 0 to 511 and the turn by 512 after each word is plain wiring.
+Only positions 0 to 511 have a Horner step, and there is no per-column select left. Only words 0
+and 1 of a block load instead of stepping (all positions, then positions 0 to 480), so two flags
+replace the per-column load mask. The 1,912 words of a block fill exactly 986 rows less the 154
+virtual zeros, which brings the state back to column order after the last word, in time for
+handoff A. Between the handoffs ``syn_col`` now shows the rotated state, which the scheduler
+never loads, and a block that breaks off and restarts comes back to column order only if it then
+arrives whole, which is exactly when ``syn_hand_ok`` is high.
+
+The row syndromes took an info contribution from two general sums (the word's first and second
+row), each gated into every one of the 986 rows behind its own row compare, plus a clear. Now
+the row in progress is summed in one 30-bit register, and a row is written once, by the word
+that holds its last column. Every row is left with one load mux and one gated XOR for its parity
+record, and the row select is a 32 by 32 decode of the row number. This relies on the parity of
+a row coming after the row's last information bit, which the frame plan guarantees with at least
+62 line words to spare (``doc/spec.rst``).
+
+``cgf_syn_irow`` looked up six powers of alpha in the 1,024-entry table, for S1, S3 and S5 of
+both rows. It now looks up only alpha^(511-c0), one cycle earlier from the column counter of the
+next word, and forms the cube and the fifth power with one square, one fourth power and two
+general multiplies. The second row's powers are the first row's times the constants alpha^(-30),
+alpha^(-90) and alpha^(-150).
+
+In ``cgf_buf_flips`` the rotation of each of the 16 lanes into bank order was written as a part
+select at 1024 - 32P, for which Yosys built about 45,000 more muxes than a rotation needs. It is
+now a five-stage rotation on the pair index P. ``cgf_buf_rs`` kept the counts of its 96 frame
+rows (42 bits each) in a second array of 4,032 bits, just under the flop limit of the wrappers,
+with its own write decode and 96-to-1 read. The counts now share the word of the record macros,
+which are 33 fakeregfile_128x64 either way, because the 2,049 record bits leave 63 bits spare.
+``cgf_buf_par`` picked the three words of a tile column from its four banks with 4-to-1 muxes
+and then cut the 960-bit chunk out of them. It now takes the four bank words in bank order and
+rotates once by 512 (k0 mod 4) + 64 off + 12, with the largest step first, so that the later
+steps keep only the bits that the chunk needs. This one saves only 513 cells, because Yosys had
+already built the old selects compactly.
+
+Every change keeps the combinational paths of the unit at or below their old depth. The rotated
+column state replaces the 10-stage rotator before the column registers with plain wiring, and
+the Horner step after them loses its select. The row write passes the new sum through one XOR,
+the load mux and the parity XOR, where the old one passed the contribution through three XORs
+and their gates. The old worst path of ``cgf_syn`` ran from ``syn_info_col_s1`` through the
+exponent arithmetic and the table into ``syn_pow_next_s2`` (24 levels). Its table lookup now
+starts from the column counter a cycle earlier, behind one subtract, and the multiplies that
+follow take about 13 levels by our count. The flip rotation is five mux levels straight from the
+pair index, where the part select first subtracted and then shifted, on the old worst path of
+``cgf_buf`` (``itr_flip_group`` to ``buf_flp_mask_q``), and the parity chunk is five levels, as
+the two selects before it were. The counts now come from the macros' read port, as the records
+always did. The two load flags of the column step now drive 15,360 gates between them, where
+each column had a flag of its own, so layout has to buffer them as it already buffers the word
+valid that enables all 29,790 column flops. Neither unit has been synthesized again, because
+synthesis runs are made elsewhere, so the mapped figures above are from the old RTL.
+
+The rest was left as it is. Each bitmap bank needs its own clear, write XOR and 32-to-1 line
+select, because its read data is its own, and these are 290,000 of the buffer's cells. The flip
+merger still holds 49,152 flops, each with an enable, and a transpose mux for every mask bit. We
+also wrote the readout's row rotation as a five-stage barrel, which gave exactly the same count,
+so it was left out. The parity accumulators of ``cgf_syn_par`` build both advance matrices and
+pick one. A single matrix with a Horner step in front would save about 6,000 cells but would
+lengthen the path into the accumulators, so it was not done.
+
+The changed RTL passed ``make test-syn`` and ``make test-buf`` (with ``test-buf-small``). The
+terminal tests ``clean-spread``, ``ber-threshold``, ``dead-pattern``, ``lof-mid-block``,
+``pm-random``, ``rs-ber`` and ``offset`` (``make top-run-<name>``) were started on one build of
+the terminal testbench, but that build had not finished when this was written.
+
 Not yet run
 -----------
 
