@@ -61,8 +61,8 @@ module cgf_syn_col (
     syn_second_s2 <= syn_row0 && syn_info_col_s1 == SYN_COL_SECOND;
   end
 
-  // Horner step on positions 0 to 511, then the turn by one word. A loop, not a generate, so
-  // that simulators keep it rolled.
+  // Horner step on positions 0 to 511, then the turn by one word. This is a loop and not a
+  // generate because Verilator's code for 993 generate blocks took three times the size.
   reg [SYN_VW-1:0] syn_sc_q;
   reg [SYN_VW-1:0] syn_sc_next;
   reg [CGF_SW-1:0] syn_step;
