@@ -660,10 +660,13 @@ so it was left out. The parity accumulators of ``cgf_syn_par`` build both advanc
 pick one. A single matrix with a Horner step in front would save about 6,000 cells but would
 lengthen the path into the accumulators, so it was not done.
 
-The changed RTL passed ``make test-syn`` and ``make test-buf`` (with ``test-buf-small``). The
-terminal tests ``clean-spread``, ``ber-threshold``, ``dead-pattern``, ``lof-mid-block``,
-``pm-random``, ``rs-ber`` and ``offset`` (``make top-run-<name>``) were started on one build of
-the terminal testbench, but that build had not finished when this was written.
+The changed RTL passed ``make test-syn`` and ``make test-buf`` (with ``test-buf-small``), and
+the six mutants of the two units were killed (``scripts/mutants_run.sh buf syn``). The terminal
+tests ``clean-spread``, ``ber-threshold``, ``dead-pattern``, ``lof-mid-block``, ``pm-random``,
+``rs-ber`` and ``offset`` (``make top-run-<name>``) have not been run on this RTL, because the
+build of the terminal testbench did not finish in the time we had on a shared machine. The RS
+corrections and the received parity store are exercised only by those tests, so the changes to
+``cgf_buf_rs`` and ``cgf_buf_par`` are checked by lint and by reasoning alone so far.
 
 Not yet run
 -----------
