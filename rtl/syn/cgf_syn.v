@@ -172,6 +172,7 @@ module cgf_syn (
   wire [CGF_RW-1:0] syn_irow_row_s2;
   wire syn_irow_next_s2;
   wire syn_irow_load_s2;
+  wire syn_irow_end_s2;
   wire [CGF_SW-1:0] syn_irow_first;
   wire [CGF_SW-1:0] syn_irow_second;
   wire syn_prec_v_s2;
@@ -196,6 +197,8 @@ module cgf_syn (
   cgf_syn_irow u_irow (
       .clk(clk),
       .rst_n(rst_n),
+      .syn_info_start(syn_info_start),
+      .syn_info_col_q(syn_info_col_q),
       .syn_info_v_s1(syn_info_v_s1),
       .syn_info_data_s1(syn_info_data_s1),
       .syn_info_col_s1(syn_info_col_s1),
@@ -204,6 +207,7 @@ module cgf_syn (
       .syn_irow_row_s2(syn_irow_row_s2),
       .syn_irow_next_s2(syn_irow_next_s2),
       .syn_irow_load_s2(syn_irow_load_s2),
+      .syn_irow_end_s2(syn_irow_end_s2),
       .syn_irow_first(syn_irow_first),
       .syn_irow_second(syn_irow_second)
   );
@@ -233,6 +237,7 @@ module cgf_syn (
       .syn_irow_row_s2(syn_irow_row_s2),
       .syn_irow_next_s2(syn_irow_next_s2),
       .syn_irow_load_s2(syn_irow_load_s2),
+      .syn_irow_end_s2(syn_irow_end_s2),
       .syn_irow_first(syn_irow_first),
       .syn_irow_second(syn_irow_second),
       .syn_prec_v_s2(syn_prec_v_s2),
