@@ -97,11 +97,11 @@ module cgf_csr_rst (
   // request that falls again within the chain would otherwise open the hold while the reset is low.
   assign rst_dp_n = ~rst_dp_out_q;
   assign rst_dp_run = rst_dp_sync & rst_dp_chain_q[RESET_STAGE];
-  assign rst_dp_hold = ~(rst_dp_sync & (&rst_dp_chain_q));
+  assign rst_dp_hold = ~(rst_dp_sync & (&rst_dp_chain_q[HOLD_STAGE:RESET_STAGE]));
 
   // Register side
   assign rst_reg_n = ~rst_reg_out_q;
   assign rst_reg_run = rst_reg_sync & rst_reg_chain_q[RESET_STAGE];
-  assign rst_reg_hold = ~(rst_reg_sync & (&rst_reg_chain_q));
+  assign rst_reg_hold = ~(rst_reg_sync & (&rst_reg_chain_q[HOLD_STAGE:RESET_STAGE]));
 
 endmodule
