@@ -180,6 +180,7 @@ int cgf_tx_slot(const cgf_tx *tx);
 long cgf_tx_frames(const cgf_tx *tx);
 int cgf_tx_request(cgf_tx *tx, int mode, int lead);
 int cgf_tx_mode(const cgf_tx *tx);
+void cgf_tx_hold(cgf_tx *tx, int mode);
 int cgf_tx_pending(const cgf_tx *tx);
 int cgf_tx_announce(const cgf_tx *tx);
 
@@ -206,6 +207,7 @@ typedef struct {
 
 void cgf_rx_bypass(cgf_rx *rx, int on);
 int cgf_rx_mode(const cgf_rx *rx);
+void cgf_rx_hold(cgf_rx *rx, int mode, int prev_mode);
 long cgf_rx_started(const cgf_rx *rx);
 int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status);
 

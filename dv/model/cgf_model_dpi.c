@@ -49,6 +49,8 @@ void *cgf_dpi_tx_new(void) { return cgf_tx_new(); }
 
 void cgf_dpi_tx_free(void *tx) { cgf_tx_free((cgf_tx *)tx); }
 
+void cgf_dpi_tx_hold(void *tx, int mode) { cgf_tx_hold((cgf_tx *)tx, mode); }
+
 int cgf_dpi_tx_push(void *tx, const svBitVecVal *data, svBit sof) {
   uint8_t word[CGF_WORD_BYTES];
   vec_to_bytes(data, word, CGF_WORD_BYTES);
@@ -126,6 +128,8 @@ void cgf_dpi_pattern_get(int index, int *row, int *col) {
 void *cgf_dpi_rx_new(int reverting, int iterations) { return cgf_rx_new(reverting, iterations); }
 
 void cgf_dpi_rx_free(void *rx) { cgf_rx_free((cgf_rx *)rx); }
+
+void cgf_dpi_rx_hold(void *rx, int mode, int prev_mode) { cgf_rx_hold((cgf_rx *)rx, mode, prev_mode); }
 
 void cgf_dpi_rx_push(void *rx, const svBitVecVal *line) {
   uint8_t word[CGF_WORD_BYTES];

@@ -15,6 +15,7 @@ int cgf_dpi_bch_decode(int syn, int len, int *nerr, int *deg0, int *deg1, int *d
 
 void *cgf_dpi_tx_new(void);
 void cgf_dpi_tx_free(void *tx);
+void cgf_dpi_tx_hold(void *tx, int mode);
 int cgf_dpi_tx_push(void *tx, const svBitVecVal *data, svBit sof);
 int cgf_dpi_tx_pop(void *tx, svBitVecVal *line);
 int cgf_dpi_tx_slot(void *tx);
@@ -37,6 +38,7 @@ void cgf_dpi_pattern_get(int index, int *row, int *col);
 
 void *cgf_dpi_rx_new(int reverting, int iterations);
 void cgf_dpi_rx_free(void *rx);
+void cgf_dpi_rx_hold(void *rx, int mode, int prev_mode);
 void cgf_dpi_rx_push(void *rx, const svBitVecVal *line);
 int cgf_dpi_rx_pop(void *rx, svBitVecVal *data, svBit *sof, svBit *uncorr);
 int cgf_dpi_rx_blocks(void *rx);

@@ -18,6 +18,10 @@ import "DPI-C" function int cgf_dpi_bch_decode(
 // Transmit side
 import "DPI-C" function chandle cgf_dpi_tx_new();
 import "DPI-C" function void cgf_dpi_tx_free(input chandle tx);
+import "DPI-C" function void cgf_dpi_tx_hold(
+  input chandle tx,
+  input int mode
+);
 import "DPI-C" function int cgf_dpi_tx_push(
   input chandle tx,
   input bit [511:0] data,
@@ -88,6 +92,11 @@ import "DPI-C" function chandle cgf_dpi_rx_new(
   input int iterations
 );
 import "DPI-C" function void cgf_dpi_rx_free(input chandle rx);
+import "DPI-C" function void cgf_dpi_rx_hold(
+  input chandle rx,
+  input int mode,
+  input int prev_mode
+);
 import "DPI-C" function void cgf_dpi_rx_push(
   input chandle rx,
   input bit [511:0] line

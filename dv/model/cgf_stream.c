@@ -143,6 +143,13 @@ int cgf_tx_request(cgf_tx *tx, int mode, int lead) {
 
 int cgf_tx_mode(const cgf_tx *tx) { return tx->mode; }
 
+/* Active mode kept through a datapath reset alone. The first block then sends RS parity in frame rows 0 to
+   17 in RS mode, as after any reset. */
+void cgf_tx_hold(cgf_tx *tx, int mode) {
+  tx->mode = mode;
+  tx->block_mode = mode;
+}
+
 int cgf_tx_pending(const cgf_tx *tx) { return tx->request || tx->pending; }
 
 int cgf_tx_announce(const cgf_tx *tx) { return tx->announce; }
@@ -305,6 +312,7 @@ struct cgf_rx {
   int sched_valid;
   int sched_mode;
   long sched_block;
+  int held_prev_mode;
   uint8_t announce[CGF_BLK_FRAMES];
   cgf_rx_block *status;
   uint8_t (*row_bad)[CGF_BLK_FROWS];
@@ -436,7 +444,9 @@ static void rx_rs_frow(cgf_rx *rx, long block, int brow, uint8_t *frow) {
   uint8_t fixed[CGF_FROW_BYTES];
   int way;
 
-  if (brow < CGF_PAR_LAG && (block == 0 || rx->status[block - 1].mode != CGF_MODE_RS)) {
+  int prev_mode = block == 0 ? rx->held_prev_mode : rx->status[block - 1].mode;
+
+  if (brow < CGF_PAR_LAG && prev_mode != CGF_MODE_RS) {
     rx->row_bad[block][brow] = 1;
     st->rs_uncorr += CGF_RS_WAYS;
     return;
@@ -580,6 +590,12 @@ int cgf_rx_block_result(const cgf_rx *rx, long block, cgf_dec_result *res) {
 void cgf_rx_bypass(cgf_rx *rx, int on) { rx->bypass = on != 0; }
 
 int cgf_rx_mode(const cgf_rx *rx) { return rx->mode; }
+
+/* Active mode and the mode of the block before, both kept through a datapath reset alone */
+void cgf_rx_hold(cgf_rx *rx, int mode, int prev_mode) {
+  rx->mode = mode;
+  rx->held_prev_mode = prev_mode;
+}
 
 long cgf_rx_started(const cgf_rx *rx) { return rx->started; }
 
