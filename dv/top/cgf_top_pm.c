@@ -41,6 +41,7 @@ typedef struct {
   long ones[MAX_BLOCKS];
   long zeros[MAX_BLOCKS];
   long outside;
+  long miscorrected;
   rs_frow *frows;
 } pm_errors;
 
@@ -128,6 +129,7 @@ static void rs_frame_row(pm_errors *pm, long frame, int row) {
     out->fec_zeros += fixed_fec[0];
     if (byte_errors > CGF_RS_T) {
       out->heavy_cws++;
+      if (!failed && count > 0) pm->miscorrected++;
       out->exp_ones += fixed[1];
       out->exp_zeros += fixed[0];
     } else {
@@ -200,6 +202,9 @@ int cgf_top_pm_block(void *handle, int block, int *ones, int *zeros) {
   *zeros = (int)pm->zeros[block];
   return 1;
 }
+
+/* Codewords above eight byte errors that the model decoded to another codeword */
+int cgf_top_pm_miscorrected(void *handle) { return (int)((pm_errors *)handle)->miscorrected; }
 
 /* RS view of frame row frow (counted from the first frame pushed), once its frame is pushed */
 int cgf_top_pm_frow(void *handle, int frow, int *ones, int *zeros, int *fec_ones, int *fec_zeros, int *symbols,
