@@ -42,6 +42,7 @@ package cgf_top_pkg;
     output int zeros
   );
   import "DPI-C" function void cgf_top_pm_rs_on(input chandle pm);
+  import "DPI-C" function int cgf_top_pm_miscorrected(input chandle pm);
   import "DPI-C" function int cgf_top_pm_frow(
     input chandle pm,
     input int frow,
@@ -130,9 +131,14 @@ package cgf_top_pkg;
     int offset;
     int target;
     longint last_nominal;
+    // Cycles of the words of the current period, and the stretch of every block span by 2J
+    longint batch_at[$];
+    longint batch_nominal[$];
+    bit stretch;
 
     function new(placement_e placement, longint unsigned place_seed, int jitter_cycles,
-                 longint unsigned jitter_seed, longint first_cycle, bit wander_mode = 1'b0);
+                 longint unsigned jitter_seed, longint first_cycle, bit wander_mode = 1'b0,
+                 bit stretch_mode = 1'b0);
       bit slot[CGF_GB_PERIOD];
       int order[CGF_GB_PERIOD];
       int count = 0;
@@ -167,6 +173,7 @@ package cgf_top_pkg;
 
       jitter = jitter_cycles;
       wander = wander_mode;
+      stretch = stretch_mode;
       offset = 0;
       target = jitter;
       last_nominal = -1;
@@ -179,19 +186,53 @@ package cgf_top_pkg;
       next_cycle = place();
     endfunction
 
-    // Nominal cycle, moved by up to J while keeping order. Every eighth word is drawn at exactly -J or +J,
-    // but a word can only move early into a gap, so -J is rarely reached.
+    function longint nominal_of(longint period, int index);
+      return origin + period * CGF_GB_PERIOD + word_cycle[index];
+    endfunction
+
+    // Draws for a whole period, every word from -J to +J. A backward pass pulls earlier words ahead of
+    // any word drawn early and a forward pass pushes later words behind any word drawn late, so every
+    // word keeps its draw unless a neighbour's draw moves it, and stays within J of its nominal cycle.
+    // With stretch, periods 0 mod 8 (block starts, the receiver locks only there) hold word 0 at -J and
+    // periods 3 mod 8 hold word 252 (a block's last input word) at +J.
+    function void fill_batch(longint period);
+      longint at[CGF_GB_WORDS];
+      longint limit = -1;
+      longint last = last_cycle;
+      for (int k = 0; k < CGF_GB_WORDS; k++) at[k] = nominal_of(period, k) + rng.range(-jitter, jitter);
+      if (stretch && period % 8 == 0) at[0] = nominal_of(period, 0) - jitter;
+      if (stretch && (period + 1) % 8 == 0) limit = nominal_of(period + 1, 0) - jitter;
+
+      for (int k = CGF_GB_WORDS - 1; k >= 0; k--) begin
+        if (limit >= 0 && at[k] >= limit) at[k] = limit - 1;
+        limit = at[k];
+      end
+      if (stretch && period % 8 == 3) at[252] = nominal_of(period, 252) + jitter;
+      for (int k = 0; k < CGF_GB_WORDS; k++) begin
+        if (at[k] <= last) at[k] = last + 1;
+        last = at[k];
+        batch_at.push_back(at[k]);
+        batch_nominal.push_back(nominal_of(period, k));
+      end
+    endfunction
+
+    // Nominal cycle, moved by up to J while keeping order
     function longint place();
       longint nominal;
       longint at;
       int move = 0;
-      nominal = origin + (words / CGF_GB_WORDS) * CGF_GB_PERIOD + word_cycle[words%CGF_GB_WORDS];
-      if (wander) begin
-        move = wander_step(nominal);
-      end else if (jitter > 0) begin
-        if (words % 8 == 3) move = rng.range(0, 1) != 0 ? jitter : -jitter;
-        else move = rng.range(-jitter, jitter);
+      if (jitter > 0 && !wander) begin
+        if (batch_at.size() == 0) fill_batch(words / CGF_GB_WORDS);
+        at = batch_at.pop_front();
+        nominal = batch_nominal.pop_front();
+        if (at <= last_cycle) $fatal(1, "FAIL: gearbox word %0d out of order", words);
+        if (at == nominal - jitter) early_words++;
+        if (at == nominal + jitter) late_words++;
+        last_nominal = nominal;
+        return at;
       end
+      nominal = origin + (words / CGF_GB_WORDS) * CGF_GB_PERIOD + word_cycle[words%CGF_GB_WORDS];
+      if (wander) move = wander_step(nominal);
       at = nominal + move;
       if (at <= last_cycle) at = last_cycle + 1;
       if (jitter > 0 && at == nominal - jitter) early_words++;
@@ -227,6 +268,134 @@ package cgf_top_pkg;
     // The next word opens a gearbox period
     function bit period_start();
       return words % CGF_GB_WORDS == 0;
+    endfunction
+  endclass
+
+  // Plusargs that the terminal and regenerator testbenches share
+  task automatic read_run_args(inout string test_name, inout longint unsigned seed, inout placement_e placement,
+                               inout longint unsigned place_seed, inout int blocks, inout real ber,
+                               inout longint ber_seed, inout int ber_first, inout int ber_last,
+                               inout longint reset_word, inout longint preset_word);
+    string text;
+    real   value;
+    if ($value$plusargs("test=%s", text)) test_name = text;
+    void'($value$plusargs("seed=%d", seed));
+    if ($value$plusargs("placement=%s", text)) begin
+      case (text)
+        "spread": placement = PLACE_SPREAD;
+        "short":  placement = PLACE_SHORT;
+        "long":   placement = PLACE_LONG;
+        "random": placement = PLACE_RANDOM;
+        default:  $fatal(1, "FAIL: unknown placement %s", text);
+      endcase
+    end
+    void'($value$plusargs("place_seed=%d", place_seed));
+    void'($value$plusargs("blocks=%d", blocks));
+    if ($value$plusargs("ber=%f", value)) ber = value;
+    void'($value$plusargs("ber_seed=%d", ber_seed));
+    void'($value$plusargs("ber_first=%d", ber_first));
+    void'($value$plusargs("ber_last=%d", ber_last));
+    void'($value$plusargs("reset_word=%d", reset_word));
+    void'($value$plusargs("preset_word=%d", preset_word));
+    if (ber_last < 0) ber_last = blocks;
+  endtask
+
+  // APB4 master, one transfer at a time. The testbench calls step once a cycle with the port's inputs
+  // and the register reset level, copies the outputs to the port, and keeps its own books on what step
+  // returns (APB_DONE with the finished transfer in op, APB_CUT for one lost to presetn).
+  typedef struct {
+    bit write;
+    int addr;
+    logic [31:0] data;
+    int tag;
+  } apb_op_t;
+
+  typedef enum int {
+    APB_RESET,
+    APB_CUT,
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS,
+    APB_DONE
+  } apb_phase_e;
+
+  class cgf_apb;
+    apb_op_t queue[$];
+    apb_op_t op;
+    bit busy;
+    int tags;
+    logic [31:0] data[int];
+    bit slverr[int];
+    longint start[int];
+    bit psel;
+    bit penable;
+    logic [11:0] paddr;
+    bit pwrite;
+    logic [31:0] pwdata;
+    logic [3:0] pstrb;
+
+    function new();
+      busy = 1'b0;
+      tags = 0;
+      psel = 1'b0;
+      penable = 1'b0;
+      paddr = '0;
+      pwrite = 1'b0;
+      pwdata = '0;
+      pstrb = '0;
+    endfunction
+
+    function int push(bit write, int addr, logic [31:0] value);
+      apb_op_t next;
+      next.write = write;
+      next.addr  = addr;
+      next.data  = value;
+      next.tag   = tags++;
+      queue.push_back(next);
+      return next.tag;
+    endfunction
+
+    function apb_phase_e step(bit reset_level, bit pready, logic [31:0] prdata, bit pslverr, longint cycle);
+      if (!reset_level) begin
+        bit cut = busy;
+        psel = 1'b0;
+        penable = 1'b0;
+        busy = 1'b0;
+        return cut ? APB_CUT : APB_RESET;
+      end
+      if (psel && penable) begin
+        if (!pready) return APB_ACCESS;
+        data[op.tag]   = prdata;
+        slverr[op.tag] = pslverr;
+        busy = 1'b0;
+        psel = 1'b0;
+        penable = 1'b0;
+        return APB_DONE;
+      end
+      if (psel) begin
+        penable = 1'b1;
+        return APB_ACCESS;
+      end
+      if (queue.size() == 0) return APB_IDLE;
+      op = queue.pop_front();
+      busy = 1'b1;
+      start[op.tag] = cycle;
+      psel = 1'b1;
+      penable = 1'b0;
+      paddr = 12'(op.addr);
+      pwrite = op.write;
+      pwdata = op.write ? op.data : '0;
+      pstrb = op.write ? 4'hF : 4'h0;
+      return APB_SETUP;
+    endfunction
+
+    // Empty when the read with this tag was answered with want, else what went wrong
+    function string check_read(int tag, logic [31:0] want, string what);
+      if (tag < 0) return "";
+      if (!data.exists(tag)) return $sformatf("%s: register read not answered", what);
+      if (slverr[tag] || data[tag] !== want)
+        return $sformatf("%s: read 0x%08x (pslverr %0b), expected 0x%08x", what, data[tag], slverr[tag], want);
+      return "";
     endfunction
   endclass
 

@@ -10,7 +10,8 @@ module tb_cgf_term;
   typedef enum int {
     CLASS_DECODED,
     CLASS_RAW,
-    CLASS_EITHER
+    CLASS_EITHER,
+    CLASS_LOST
   } block_class_e;
 
   typedef struct {
@@ -26,6 +27,8 @@ module tb_cgf_term;
     longint dut_flips;
     longint model_flips;
     longint residual;
+    longint model_residual;
+    int model_flagged;
     longint last_in;
     longint first_out;
     int model_uncorr;
@@ -159,6 +162,15 @@ module tb_cgf_term;
   int burst_length = 0;
   int client_drop = 0;
   longint reset_word = -1;
+  // Far-end restart: restart_words idle words on the receive line after frame 3 of restart_block, so the
+  // receiver re-frames at another phase of the gearbox period. That block and the next are lost.
+  int restart_block = -1;
+  int restart_words = 0;
+  int restart_sent = 0;
+  longint restart_cycle = -1;
+  bit restart_blind = 1'b0;
+  longint restart_ignored = 0;
+  int latency_before = -1;
   // Register reset alone at this transmit line word, rst_n and presetn together at reset_word, and
   // the line loopback from the start
   longint preset_word = -1;
@@ -166,6 +178,13 @@ module tb_cgf_term;
   bit line_loop = 1'b0;
   bit client_loop = 1'b0;
   bit mode_reset = 1'b0;
+  // reset_word counts receive line words, and the modes the datapath holds through rst_n alone
+  bit reset_rx = 1'b0;
+  int held_tx_mode = 0;
+  int held_rx_mode = 0;
+  int held_rx_prev = 0;
+  int held_r5_words = 0;
+  int held_r5_flagged = 0;
   int expect_flagged = -1;
   bit expect_clean = 1'b0;
   bit verbose = 1'b0;
@@ -179,6 +198,8 @@ module tb_cgf_term;
   bit expect_differs = 1'b0;
   // Jitter as an offset sweeping between -J and +J instead of a draw per word
   bit jitter_wander = 1'b0;
+  // Receive spans stretched by 2J: every block's word 0 at -J and its last input word at +J
+  bit jitter_stretch = 1'b0;
   // No flip is ever out of bounds, so the sticky status must stay low
   longint flip_oob_cycles = 0;
   int print_limit = 100;
@@ -224,6 +245,11 @@ module tb_cgf_term;
   // Directed case, array positions
   int case_row[$];
   int case_col[$];
+  // Directed line errors, in line bits from the start of line_case_block
+  string line_case_file = "";
+  int line_case_block = -1;
+  longint line_case_bits[$];
+  int expect_miscorrect = 0;
 
   // Stimulus and models
   cgf_gearbox tx_gearbox;
@@ -372,6 +398,7 @@ module tb_cgf_term;
   // before the aligner is back in frame. Every other block must be decoded and match the model.
   function automatic block_class_e class_of(input longint block);
     if (block == 0) return CLASS_EITHER;
+    if (restart_block >= 0 && (block == restart_block || block == restart_block + 1)) return CLASS_LOST;
     if (lof_test && block >= lof_block) begin
       // The frame after the first good FAS is in sync but out of multiframe
       longint resync_block = lof_restore_frame < 0 ? block : (lof_restore_frame + 1) / CGF_BLK_FRAMES;
@@ -396,40 +423,28 @@ module tb_cgf_term;
   // Plusargs
   task automatic read_args();
     string text;
-    real   value;
-    if ($value$plusargs("test=%s", text)) test_name = text;
-    void'($value$plusargs("seed=%d", seed));
-    if ($value$plusargs("placement=%s", text)) begin
-      case (text)
-        "spread": placement = PLACE_SPREAD;
-        "short":  placement = PLACE_SHORT;
-        "long":   placement = PLACE_LONG;
-        "random": placement = PLACE_RANDOM;
-        default:  $fatal(1, "FAIL: unknown placement %s", text);
-      endcase
-    end
-    void'($value$plusargs("place_seed=%d", place_seed));
+    read_run_args(test_name, seed, placement, place_seed, last_block, ber, ber_seed, ber_first, ber_last, reset_word,
+                  preset_word);
     void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("offset=%d", offset));
-    void'($value$plusargs("blocks=%d", last_block));
-    if ($value$plusargs("ber=%f", value)) ber = value;
-    void'($value$plusargs("ber_seed=%d", ber_seed));
-    void'($value$plusargs("ber_first=%d", ber_first));
-    void'($value$plusargs("ber_last=%d", ber_last));
     void'($value$plusargs("pattern_base=%d", pattern_base));
     if ($value$plusargs("case=%s", text)) case_file = text;
+    if ($value$plusargs("line_case=%s", text)) line_case_file = text;
+    void'($value$plusargs("line_case_block=%d", line_case_block));
+    void'($value$plusargs("expect_miscorrect=%d", expect_miscorrect));
     void'($value$plusargs("case_block=%d", case_block));
     void'($value$plusargs("lof_block=%d", lof_block));
     lof_test = $test$plusargs("lof_test") && lof_block >= 0;
     void'($value$plusargs("burst_start=%d", burst_start));
     void'($value$plusargs("burst_length=%d", burst_length));
     void'($value$plusargs("client_drop=%d", client_drop));
-    void'($value$plusargs("reset_word=%d", reset_word));
-    void'($value$plusargs("preset_word=%d", preset_word));
+    void'($value$plusargs("restart_block=%d", restart_block));
+    void'($value$plusargs("restart_words=%d", restart_words));
     both_resets = $test$plusargs("both_resets");
     line_loop = $test$plusargs("line_loop");
     client_loop = $test$plusargs("client_loop");
     mode_reset = $test$plusargs("mode_reset");
+    reset_rx = $test$plusargs("reset_rx");
     void'($value$plusargs("expect_flagged=%d", expect_flagged));
     expect_clean = $test$plusargs("expect_clean");
     verbose = $test$plusargs("verbose");
@@ -440,10 +455,10 @@ module tb_cgf_term;
     expect_undo = $test$plusargs("expect_undo");
     expect_differs = $test$plusargs("expect_differs");
     jitter_wander = $test$plusargs("jitter_wander");
+    jitter_stretch = $test$plusargs("jitter_stretch");
     void'($value$plusargs("print_limit=%d", print_limit));
     read_fec_args();
     fec_tally = commit_block[0] >= 0;
-    if (ber_last < 0) ber_last = last_block;
     if (offset < 0 || offset > 511) $fatal(1, "FAIL: offset %0d outside 0..511", offset);
     if (jitter > CGF_JITTER) $fatal(1, "FAIL: jitter %0d above CGF_JITTER", jitter);
     if (!$value$plusargs("watchdog=%d", watchdog))
@@ -470,6 +485,23 @@ module tb_cgf_term;
     end
     $fclose(fd);
     if (case_row.size() == 0) $fatal(1, "FAIL: case file %s holds no positions", case_file);
+  endtask
+
+  task automatic read_line_case();
+    int fd;
+    longint line_bit;
+    string line;
+    if (line_case_file == "") return;
+    fd = $fopen(line_case_file, "r");
+    if (fd == 0) $fatal(1, "FAIL: cannot open case file %s", line_case_file);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d", line_bit) == 1) line_case_bits.push_back(line_bit);
+    end
+    $fclose(fd);
+    if (line_case_bits.size() == 0) $fatal(1, "FAIL: case file %s holds no line bits", line_case_file);
   endtask
 
   // The case alone through the reference decoder, so a change of the model rules that takes away the
@@ -505,6 +537,10 @@ module tb_cgf_term;
     if (chan != null) cgf_dpi_chan_free(chan);
     model_tx = cgf_dpi_tx_new();
     model_rx = cgf_dpi_rx_new(reverting, 7);
+    if (epoch > 0 && !both_resets) begin
+      cgf_dpi_tx_hold(model_tx, held_tx_mode);
+      cgf_dpi_rx_hold(model_rx, held_rx_mode, held_rx_prev);
+    end
     raw_rx = cgf_top_raw_new();
     pm_epoch();
     chan = cgf_dpi_chan_new(seed, 0.0);
@@ -552,6 +588,7 @@ module tb_cgf_term;
       int count = cgf_top_block_errors(ber_seed, int'(block - ber_first) + pattern_base, ber);
       for (int i = 0; i < count; i++) add_error(base + cgf_top_block_error_bit(i));
     end
+    if (block == line_case_block) foreach (line_case_bits[i]) add_error(base + line_case_bits[i]);
     if (block == case_block) begin
       foreach (case_row[i]) begin
         longint line_bit = cgf_top_line_bit(case_row[i], case_col[i]);
@@ -707,6 +744,7 @@ module tb_cgf_term;
         xfer_cycle[tx_slot] = cycle;
       end else begin
         underrun_seen = 1'b1;
+        int_event(6, cycle - INT_SLACK, cycle + INT_SLACK + 2);
       end
       void'(cgf_dpi_tx_push(model_tx, word, slot == 0));
       fec_tx_pushed(tx_slot);
@@ -790,6 +828,13 @@ module tb_cgf_term;
     int want = 0;
 
     touch_stats(key);
+    if (restart_blind && block > restart_block + 1) begin
+      restart_blind = 1'b0;
+      latency_before = latency_ref;
+      latency_ref = -1;
+      latency_min = 1 << 30;
+      latency_max = -1;
+    end
     if (!exp_data.exists(n) || !raw_data.exists(n)) begin
       fail($sformatf("no model expectation for info word %0d", n));
       return;
@@ -849,12 +894,17 @@ module tb_cgf_term;
     if (user[2]) stats[key].oof_words++;
     stats[key].dut_flips += $countones(data ^ raw_data[n]);
     stats[key].model_flips += $countones(exp_data[n] ^ raw_data[n]);
-    if (sent_data.exists(n)) stats[key].residual += $countones(data ^ sent_data[n]);
+    if (exp_uncorr[n]) stats[key].model_flagged++;
+    if (sent_data.exists(n)) begin
+      stats[key].residual += $countones(data ^ sent_data[n]);
+      stats[key].model_residual += $countones(exp_data[n] ^ sent_data[n]);
+    end
     words_checked++;
 
     if (n % CGF_BLK_INFO_WORDS == CGF_BLK_INFO_WORDS - 1) begin
       pm_last_out = key;
       pm_last_out_cycle = cycle;
+      int_block_out(block, key);
     end
     if (n % CGF_BLK_INFO_WORDS == 0) begin
       stats[key].first_out = cycle;
@@ -872,9 +922,52 @@ module tb_cgf_term;
                "block %0d latency %0d, earlier blocks took %0d", block, latency, latency_ref));
         if (jitter > 0 && latency_max - latency_min > 4 * jitter)
           fail($sformatf("block latency spread %0d..%0d wider than 4J", latency_min, latency_max));
+        if (jitter_stretch && latency != stretch_latency())
+          fail($sformatf("block %0d latency %0d with its span stretched by 2J, expected %0d", block, latency,
+                         stretch_latency()));
       end
     end
   endtask
+
+  // D_RX less the nominal span from word 0 to the last input word 3057 = 11 x 255 + 252, less 2J
+  function automatic int stretch_latency();
+    return CGF_D_RX - (11 * CGF_GB_PERIOD + rx_gearbox.word_cycle[252] - rx_gearbox.word_cycle[0]) - 2 * jitter;
+  endfunction
+
+  // Modes at a datapath reset alone: the transmit block in progress, the receive block in progress and
+  // the one before it. The model takes them for the traffic after the reset.
+  task automatic hold_modes();
+    longint rx_block = rx_words / CGF_BLK_WORDS;
+    int mode = block_mode(rx_block);
+    held_tx_mode = tx_block_mode.exists(tx_words / CGF_BLK_WORDS) ? tx_block_mode[tx_words/CGF_BLK_WORDS] : 0;
+    held_rx_mode = mode < 0 ? 0 : mode;
+    mode = block_mode(rx_block - 1);
+    held_rx_prev = mode < 0 ? held_rx_mode : mode;
+    if (both_resets) return;
+    if (held_rx_mode != rx_mode_last) begin
+      int_event(10, fec_check_prev, cycle);
+      rx_switches++;
+      rx_mode_last = held_rx_mode;
+    end
+    $display("%s datapath reset in tx block %0d and rx block %0d: modes tx %0d rx %0d, rx block before %0d", test_name,
+             tx_words / CGF_BLK_WORDS, rx_block, held_tx_mode, held_rx_mode, held_rx_prev);
+  endtask
+
+  // Line word at the start of the restart. The aligner leaves the frame within a few frames.
+  task automatic restart_start(input longint at);
+    restart_cycle = at;
+    restart_blind = 1'b1;
+    int_event(0, at, at + 8 * CGF_GB_PERIOD);
+    int_event(2, at, at + 8 * CGF_GB_PERIOD);
+    int_event(3, at, at + 3 * CGF_BLK_WORDS * CGF_GB_PERIOD / CGF_GB_WORDS + CGF_D_RX + UNCORR_DELAY, 1'b0);
+  endtask
+
+  // Nominal span from word 0 of a block at phase index of the receive gearbox period to its last input word
+  function automatic int nominal_span(input int index);
+    int last = index + BLOCK_LAST_INPUT;
+    return (last / CGF_GB_WORDS) * CGF_GB_PERIOD + rx_gearbox.word_cycle[last%CGF_GB_WORDS] -
+        rx_gearbox.word_cycle[index];
+  endfunction
 
   task automatic forget(input longint n);
     exp_data.delete(n);
@@ -887,7 +980,9 @@ module tb_cgf_term;
   task automatic sample_rx();
     while (pending.size() > 0 && pending[0].due < cycle) begin
       pending_t lost = pending.pop_front();
-      if (acquiring) begin
+      if (class_of(lost.n / CGF_BLK_INFO_WORDS) == CLASS_LOST) begin
+        restart_ignored++;
+      end else if (acquiring) begin
         if (lost.n >= CGF_BLK_INFO_WORDS && !late_lock_reported) begin
           fail($sformatf("no in-frame output by block 1 (info word %0d not output)", lost.n));
           late_lock_reported = 1'b1;
@@ -907,8 +1002,17 @@ module tb_cgf_term;
     if (client_loop) rx_history.push_back({m_axis_tuser[0], m_axis_tdata});
     if (pending.size() > 0 && pending[0].due == cycle) begin
       pending_t hit = pending.pop_front();
-      if (acquiring && m_axis_tuser[2]) begin
+      if (class_of(hit.n / CGF_BLK_INFO_WORDS) == CLASS_LOST) begin
+        restart_ignored++;
+      end else if (restart_blind && m_axis_tuser[2]) begin
+        restart_ignored++;
+      end else if (acquiring && m_axis_tuser[2]) begin
         words_oof_acquire++;
+        if (hit.n % CGF_BLK_INFO_WORDS == CGF_BLK_INFO_WORDS - 1) begin
+          out_last_cycle[key_of(hit.n / CGF_BLK_INFO_WORDS)] = cycle;
+          int_event(3, cycle - 4 * CGF_BLK_INFO_WORDS, cycle + UNCORR_DELAY + INT_SLACK + 1, 1'b0);
+          int_event(11, 0, cycle, 1'b0);
+        end
       end else begin
         acquiring = 1'b0;
         check_word(hit.n, m_axis_tdata, m_axis_tuser);
@@ -916,6 +1020,8 @@ module tb_cgf_term;
       forget(hit.n);
     end else if (acquiring && m_axis_tuser[2]) begin
       words_oof_acquire++;
+    end else if (restart_blind) begin
+      restart_ignored++;
     end else begin
       fail($sformatf("m_axis word with no info word start CGF_D_RX = %0d cycles earlier", CGF_D_RX
            ));
@@ -955,9 +1061,16 @@ module tb_cgf_term;
       rx_line_valid <= 1'b0;
       return;
     end
-    if (!rx_locked && opens && link.size() >= START_FILL) rx_locked = 1'b1;
-    if (!rx_locked) begin
+    if (!rx_locked && opens && link.size() >= START_FILL &&
+        (!jitter_stretch || (rx_gearbox.words / CGF_GB_WORDS) % 8 == 0))
+      rx_locked = 1'b1;
+    if (!rx_locked || (restart_block >= 0 && restart_sent < restart_words &&
+                       rx_words == longint'(restart_block) * CGF_BLK_WORDS + 4 * CGF_FRAME_WORDS)) begin
       for (int k = 0; k < 8; k++) word[64*k+:64] = filler_rng.next();
+      if (rx_locked) begin
+        if (restart_sent == 0) restart_start(at);
+        restart_sent++;
+      end
     end else begin
       bit [511:0] cur;
       int lane;
@@ -990,6 +1103,21 @@ module tb_cgf_term;
       end
 
       if (lof_test && rx_words % CGF_FRAME_WORDS == 0) rx_frame_cycles.push_back(at);
+      if (rx_words % CGF_BLK_WORDS == 0) rx_block_cycle[key_of(rx_words / CGF_BLK_WORDS)] = at;
+
+      // Frames 1 to 6 of lof_block arrive with a bad FAS, and the aligner leaves the frame and the
+      // multiframe by a few frames after the last of them
+      if (lof_block >= 0 && rx_words % CGF_FRAME_WORDS == 0) begin
+        longint frame = rx_words / CGF_FRAME_WORDS;
+        if (frame == longint'(CGF_BLK_FRAMES) * lof_block + 1) begin
+          lof_fas_first = at;
+          if (lof_test) int_event(1, at, NEVER, 1'b0);
+        end
+        if (frame == longint'(CGF_BLK_FRAMES) * lof_block + 6) begin
+          int_event(0, lof_fas_first, at + 3 * CGF_GB_PERIOD + CGF_RXA_LAT, !lof_test);
+          int_event(2, lof_fas_first, at + 3 * CGF_GB_PERIOD + CGF_RXA_LAT, !lof_test);
+        end
+      end
 
       // Last input word of a block
       begin
@@ -1080,7 +1208,12 @@ module tb_cgf_term;
     longint block = frame / CGF_BLK_FRAMES;
     int slot = int'(n % CGF_BLK_INFO_WORDS);
     if (n % CGF_FRAME_INFO_WORDS == 0) ann_sent[frame] = cgf_dpi_tx_announce(model_tx);
-    if (slot == 0) tx_block_mode[block] = cgf_dpi_tx_mode(model_tx);
+    if (slot == 0) begin
+      tx_block_mode[block] = cgf_dpi_tx_mode(model_tx);
+      // The framer changes mode at its block start, before the slot's transfer is checked at STATUS_SLOT
+      if (block > 0 && tx_block_mode.exists(block - 1) && tx_block_mode[block] != tx_block_mode[block-1])
+        int_event(9, cycle - 4 * CGF_D_TX, cycle + 2 * STATUS_SLOT);
+    end
     if (slot == STATUS_SLOT) begin
       mode_checks++;
       if (sts_fec_mode_tx != 1'(tx_block_mode[block]) || sts_fec_pending != 1'(cgf_dpi_tx_pending(
@@ -1200,12 +1333,14 @@ module tb_cgf_term;
         fail($sformatf(
              "rx block %0d: sts_fec_mode_rx %0b, model mode %0d", block, sts_fec_mode_rx, mode));
       if (block > 2 && mode != rx_mode_last) begin
+        int_event(10, fec_check_prev, cycle + INT_SLACK);
         if (mode == 1 && first_rs_block < 0) first_rs_block = block;
         rx_switches++;
         $display("%s receiver switched to mode %0d at block %0d (sent in mode %0d from block %0d)",
                  test_name, mode, block, tx_block_mode[block], block);
       end
       rx_mode_last = mode;
+      fec_check_prev = cycle;
       mode_checks++;
     end
   endtask
@@ -1214,7 +1349,7 @@ module tb_cgf_term;
   task automatic fec_block_out(input longint block);
     longint corrected = 0;
     longint uncorr = 0;
-    fec_model_counts(0, block - 1, corrected, uncorr);
+    fec_model_counts(epoch > 0 ? 1 : 0, block - 1, corrected, uncorr);
     if (longint'(sts_rs_corrected) < corrected || longint'(sts_rs_uncorrectable) < uncorr)
       fail($sformatf(
            "block %0d out with sts_rs_corrected %0d and sts_rs_uncorrectable %0d, model %0d and %0d before it",
@@ -1228,6 +1363,11 @@ module tb_cgf_term;
 
   task automatic fec_word(input longint n, input bit flagged);
     longint block = n / CGF_BLK_INFO_WORDS;
+    if (epoch > 0 && !both_resets && block == 0 && held_rx_mode == 1 && held_rx_prev != 1 &&
+        n < R5_WORDS) begin
+      held_r5_words++;
+      held_r5_flagged += flagged;
+    end
     if (block != first_rs_block) return;
     if (n % CGF_BLK_INFO_WORDS < R5_WORDS) r5_flagged += flagged;
     else r5_after_flagged += flagged;
@@ -1277,6 +1417,17 @@ module tb_cgf_term;
       fail($sformatf(
            "RS counts in blocks after block %0d, so the counters cannot be compared", last_block),
            1'b1);
+    end else if (epoch > 0) begin
+      // Block 0 after a reset is where the aligner acquires, and only its rows in frame are counted
+      longint first_corrected = 0;
+      longint first_uncorr = 0;
+      fec_model_counts(0, 0, first_corrected, first_uncorr);
+      if (longint'(sts_rs_corrected) < corrected - first_corrected || longint'(sts_rs_corrected) > corrected ||
+          longint'(sts_rs_uncorrectable) < uncorr - first_uncorr || longint'(sts_rs_uncorrectable) > uncorr)
+        fail($sformatf(
+             "sts_rs_corrected %0d and sts_rs_uncorrectable %0d after the reset, model %0d..%0d and %0d..%0d",
+             sts_rs_corrected, sts_rs_uncorrectable, corrected - first_corrected, corrected,
+             uncorr - first_uncorr, uncorr), 1'b1);
     end else if (longint'(sts_rs_corrected) != corrected || longint'(sts_rs_uncorrectable) != uncorr)
       fail($sformatf(
            "sts_rs_corrected %0d and sts_rs_uncorrectable %0d, model %0d and %0d",
@@ -1335,6 +1486,13 @@ module tb_cgf_term;
       fail("the run has no RS codeword with 8 or none with 9 byte errors", 1'b1);
     if (expect_switches >= 0 && rx_switches != expect_switches)
       fail($sformatf("%0d receive switches, expected %0d", rx_switches, expect_switches), 1'b1);
+    if (epoch > 0 && !both_resets && held_rx_mode == 1 && held_rx_prev != 1) begin
+      $display("%s first block after the reset: %0d of its %0d words of frame rows 0..17 out in frame flagged",
+               test_name, held_r5_flagged, held_r5_words);
+      if (held_r5_words == 0 || held_r5_flagged != held_r5_words)
+        fail($sformatf("%0d of %0d words of frame rows 0..17 after the reset flagged", held_r5_flagged,
+                       held_r5_words), 1'b1);
+    end
     if (first_rs_block >= 0 && r5_flagged != R5_WORDS)
       fail($sformatf("%0d of the %0d words of frame rows 0..17 flagged", r5_flagged, R5_WORDS),
            1'b1);
@@ -1355,6 +1513,7 @@ module tb_cgf_term;
     cgf_rng mask_rng;
     pm_check = $test$plusargs("pm_check");
     pm_rs_check = $test$plusargs("pm_rs_check");
+    if (expect_miscorrect > 0 && !pm_rs_check) $fatal(1, "FAIL: expect_miscorrect needs pm_check and pm_rs_check");
     expect_sd_sf = $test$plusargs("expect_sd_sf");
     void'($value$plusargs("sd_thr=%h", sd_thr));
     void'($value$plusargs("sf_thr=%h", sf_thr));
@@ -1512,6 +1671,13 @@ module tb_cgf_term;
     if (expect_sd_sf && (sd_changes[1] == 0 || sd_changes[0] == 0 || sf_changes[1] == 0 || sf_changes[0] == 0))
       fail("SD and SF not both declared and cleared in the run", 1'b1);
     pm_rs_report();
+    if (expect_miscorrect > 0) begin
+      int miscorrected = cgf_top_pm_miscorrected(pm_errors);
+      $display("%s RS miscorrections in the model: %0d codewords", test_name, miscorrected);
+      if (miscorrected != expect_miscorrect)
+        fail($sformatf("%0d RS codewords miscorrected in the model, the case needs %0d", miscorrected,
+                       expect_miscorrect), 1'b1);
+    end
   endtask
 
   // Mode of a received block in the model, -1 before the block starts
@@ -1687,8 +1853,12 @@ module tb_cgf_term;
 
     if (dut.u_core.u_pm.pm_tick) begin
       if (pm_open_code > 0) begin
+        int declared_sd = sd_changes[1];
+        int declared_sf = sf_changes[1];
         ref_level(ref_sd, ref_sd_below, sd_changes, over_threshold(sd_thr));
         ref_level(ref_sf, ref_sf_below, sf_changes, over_threshold(sf_thr));
+        if (sd_changes[1] != declared_sd) int_event(4, cycle, cycle + 6);
+        if (sf_changes[1] != declared_sf) int_event(5, cycle, cycle + 6);
       end
       pm_closed = pm_open;
       foreach (pm_open[i]) pm_open[i] = 0;
@@ -1736,32 +1906,13 @@ module tb_cgf_term;
   localparam logic [31:0] SCRATCH_VALUE = 32'h5CA7_C4ED;
   localparam int INTS = 13;
 
-  typedef struct {
-    bit write;
-    int addr;
-    logic [31:0] data;
-    int tag;
-  } apb_op_t;
-
-  apb_op_t apb_queue[$];
-  apb_op_t apb_op;
-  bit apb_busy = 1'b0;
-  int apb_tags = 0;
-  logic [31:0] apb_data[int];
-  bit apb_slverr[int];
-  longint apb_start[int];
+  cgf_apb apb = new();
   logic [31:0] reg_image[int];
   int commit_tags[$];
   bit preset_level = 1'b1;
 
   function automatic int apb_push(input bit write, input int addr, input logic [31:0] data);
-    apb_op_t op;
-    op.write = write;
-    op.addr  = addr;
-    op.data  = data;
-    op.tag   = apb_tags++;
-    apb_queue.push_back(op);
-    return op.tag;
+    return apb.push(write, addr, data);
   endfunction
 
   function automatic void image(input int addr, input logic [31:0] value);
@@ -1792,50 +1943,24 @@ module tb_cgf_term;
     if (cfg_fec_commit) commit_tags.push_back(apb_push(1'b1, REG_FEC_CMD, 32'h1));
   endtask
 
-  // One step of the APB master per cycle. A transfer in flight when presetn falls is lost.
+  // One step of the APB master per cycle. A transfer in flight when presetn falls is lost. Every cycle
+  // outside the register reset samples STATUS for a read that completes in the next one.
   task automatic apb_step();
-    if (!preset_level) begin
-      psel    <= 1'b0;
-      penable <= 1'b0;
-      if (apb_busy) fail($sformatf("register access to 0x%03x cut by presetn", apb_op.addr));
-      apb_busy = 1'b0;
-      return;
+    apb_phase_e phase = apb.step(preset_level, pready, prdata, pslverr, cycle);
+    psel    <= apb.psel;
+    penable <= apb.penable;
+    paddr   <= apb.paddr;
+    pwrite  <= apb.pwrite;
+    pwdata  <= apb.pwdata;
+    pstrb   <= apb.pstrb;
+    if (phase == APB_CUT) fail($sformatf("register access to 0x%03x cut by presetn", apb.op.addr));
+    if (phase == APB_DONE) begin
+      apb_reference[apb.op.tag] = reg_reference(apb.op.addr);
+      if (pslverr && apb.op.write && apb.op.addr != REG_FEC_CMD)
+        fail($sformatf("register write to 0x%03x refused", apb.op.addr));
+      if (apb.op.write && apb.op.addr == REG_INT_STATUS) int_clear_bits(apb.op.data[INTS-1:0], cycle);
     end
-    if (psel && penable) begin
-      if (!pready) begin
-        status_prev = status_now();
-        return;
-      end
-      apb_data[apb_op.tag]   = prdata;
-      apb_slverr[apb_op.tag] = pslverr;
-      apb_reference[apb_op.tag] = reg_reference(apb_op.addr);
-      if (pslverr && apb_op.write && apb_op.addr != REG_FEC_CMD)
-        fail($sformatf("register write to 0x%03x refused", apb_op.addr));
-      apb_busy = 1'b0;
-      psel    <= 1'b0;
-      penable <= 1'b0;
-      status_prev = status_now();
-      return;
-    end
-    if (psel) begin
-      penable <= 1'b1;
-      status_prev = status_now();
-      return;
-    end
-    if (apb_queue.size() == 0) begin
-      status_prev = status_now();
-      return;
-    end
-    apb_op = apb_queue.pop_front();
-    apb_busy = 1'b1;
-    apb_start[apb_op.tag] = cycle;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    paddr   <= 12'(apb_op.addr);
-    pwrite  <= apb_op.write;
-    pwdata  <= apb_op.write ? apb_op.data : '0;
-    pstrb   <= apb_op.write ? 4'hF : 4'h0;
-    status_prev = status_now();
+    if (phase != APB_RESET && phase != APB_CUT) status_prev = status_now();
   endtask
 
   logic [31:0] status_prev = '0;
@@ -1871,69 +1996,188 @@ module tb_cgf_term;
 
   // A read answered as expected
   task automatic check_read(input int tag, input logic [31:0] want, input string what);
-    if (tag < 0) return;
-    if (!apb_data.exists(tag)) fail($sformatf("%s: register read not answered", what), 1'b1);
-    else if (apb_slverr[tag] || apb_data[tag] !== want)
-      fail($sformatf("%s: read 0x%08x (pslverr %0b), expected 0x%08x", what, apb_data[tag],
-                     apb_slverr[tag], want), 1'b1);
+    string problem = apb.check_read(tag, want, what);
+    if (problem != "") fail(problem, 1'b1);
   endtask
 
-  // Interrupt events by the rules of the register table, from the datapath status inside the top.
-  // The register side's own hold windows, whose cycles test-csr checks, freeze the samples and
-  // the events here as they do in the register file.
-  wire [INTS-1:0] int_source;
-  wire [31:0] int_count[2];
-  logic [INTS-1:0] int_source_q = 13'h0005;
-  logic [31:0] int_count_q[2];
-  logic [INTS-1:0] int_expect = '0;
-  logic int_xfer_q = 1'b0;
+  // Expected interrupts. Each source gives windows of cycles in which its event falls, taken from the
+  // model's streams and from our own stimulus, never from inside the design. A bit must read as set
+  // when one of its sure windows closed before the read, after the last write of 1 to the bit, and
+  // away from the cycles in which no event is taken. It may read as set when any window reaches past
+  // that write. The slack covers our cycle count against the register file's edges.
+  typedef struct {
+    longint lo;
+    longint hi;
+    bit sure;
+  } int_window_t;
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam int INT_SLACK = 2;
+  localparam int UNCORR_DELAY = 1156;
+  int_window_t int_windows[INTS][$];
+  longint int_cleared[INTS];
+  int_window_t int_blind[$];
+  longint int_rst_from = -1;
+  longint int_preset_from = -1;
+  longint rx_block_cycle[longint];
+  longint out_last_cycle[longint];
+  longint fec_check_prev = -1;
+  longint lof_fas_first = -1;
+  bit int_in_frame = 1'b0;
+  logic [INTS-1:0] expect_int_mid = '0;
+  logic [INTS-1:0] expect_int_end = '0;
+  logic [INTS-1:0] expect_int_clear = '0;
+  int int_read_block = -1;
+  int int_mid_tag = -1;
+  longint int_mid_issue = -1;
+  bit int_mid_done = 1'b0;
 
-  assign int_source[0] = sts_oof;
-  assign int_source[1] = sts_lof;
-  assign int_source[2] = sts_oom;
-  assign int_source[3] = dut.u_core.buf_pm_done && dut.u_core.buf_pm_done_decoded && dut.u_core.buf_pm_done_uncorr;
-  assign int_source[4] = dut.u_core.u_csr.sts_sd;
-  assign int_source[5] = dut.u_core.u_csr.sts_sf;
-  assign int_source[6] = dut.u_core.txf_info_valid && !int_xfer_q;
-  assign int_source[7] = 1'b0;
-  assign int_source[8] = dut.u_core.u_csr.sts_flip_oob;
-  assign int_source[9] = sts_fec_mode_tx;
-  assign int_source[10] = sts_fec_mode_rx;
-  assign int_count[1] = sts_rs_uncorrectable;
-  assign int_source[11] = 1'b0;
-  assign int_source[12] = dut.u_core.u_csr.pm_lat_valid;
-  assign int_count[0] = 32'(sts_tx_discard);
+  function automatic void int_event(input int index, input longint lo, input longint hi, input bit sure = 1'b1);
+    int_window_t window;
+    window.lo = lo;
+    window.hi = hi;
+    window.sure = sure;
+    int_windows[index].push_back(window);
+  endfunction
 
-  wire [INTS-1:0] int_clear = psel && penable && pready && pwrite && paddr == 12'(REG_INT_STATUS) ?
-      pwdata[INTS-1:0] : '0;
+  function automatic void int_clear_bits(input logic [INTS-1:0] bits, input longint at);
+    for (int i = 0; i < INTS; i++) if (bits[i]) int_cleared[i] = at;
+  endfunction
 
-  always @(posedge clk) begin
-    int_xfer_q <= dut.u_core.loop_s_tvalid && dut.u_core.loop_s_tready;
-    if (!rst_n && !presetn) begin
-      int_source_q <= 13'h0005;
-      int_count_q  <= '{32'd0, 32'd0};
-      int_expect   <= '0;
-    end else if (!dut.u_core.u_csr.csr_dp_hold) begin
-      logic [INTS-1:0] events;
-      int_source_q <= int_source;
-      int_count_q  <= int_count;
-      events = int_source & ~int_source_q;
-      events[3] = int_source[3];
-      events[6] = int_source[6];
-      events[12] = int_source[12];
-      events[9] = int_source[9] ^ int_source_q[9];
-      events[10] = int_source[10] ^ int_source_q[10];
-      events[7] = int_count[0] != int_count_q[0];
-      events[11] = int_count[1] != int_count_q[1];
-      if (!dut.u_core.u_csr.csr_reg_rst_n) int_expect <= '0;
-      else if (!dut.u_core.u_csr.csr_reg_hold) int_expect <= int_expect & ~int_clear | events;
-      else int_expect <= int_expect & ~int_clear;
-    end else if (!dut.u_core.u_csr.csr_reg_rst_n) begin
-      int_expect <= '0;
-    end else begin
-      int_expect <= int_expect & ~int_clear;
+  // Resets: no event is taken while either is held, and a register reset clears every bit
+  function automatic void int_rst_fall(input longint at);
+    int_in_frame = !acquiring;
+    int_rst_from = at;
+  endfunction
+
+  function automatic void int_rst_rise(input longint at, input bit with_preset);
+    int_window_t window;
+    window.lo = int_rst_from;
+    window.hi = at + 1;
+    int_blind.push_back(window);
+    int_rst_from = -1;
+    // The status is compared with its value from before a datapath reset alone
+    if (!with_preset && int_in_frame) begin
+      int_event(0, at + 2, at + 10);
+      int_event(2, at + 2, at + 10);
     end
-  end
+  endfunction
+
+  function automatic void int_preset_fall(input longint at);
+    int_preset_from = at;
+  endfunction
+
+  function automatic void int_preset_rise(input longint at);
+    int_window_t window;
+    window.lo = int_preset_from;
+    window.hi = at + 6;
+    int_blind.push_back(window);
+    int_preset_from = -1;
+    int_clear_bits('1, at + 6);
+  endfunction
+
+  function automatic bit int_blinded(input int_window_t window);
+    if (int_rst_from >= 0 && window.hi >= int_rst_from) return 1'b1;
+    if (int_preset_from >= 0 && window.hi >= int_preset_from) return 1'b1;
+    foreach (int_blind[i]) if (window.lo <= int_blind[i].hi && window.hi >= int_blind[i].lo) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [INTS-1:0] int_must(input longint at);
+    logic [INTS-1:0] bits = '0;
+    for (int b = 0; b < INTS; b++)
+      foreach (int_windows[b][i]) begin
+        int_window_t window = int_windows[b][i];
+        if (window.sure && window.lo > int_cleared[b] + INT_SLACK && window.hi <= at && !int_blinded(window))
+          bits[b] = 1'b1;
+      end
+    return bits;
+  endfunction
+
+  // RS counts of a block whose last word has not left yet may already be in RS_UNCORR
+  function automatic logic [INTS-1:0] int_may(input longint at);
+    logic [INTS-1:0] bits = '0;
+    for (int b = 0; b < INTS; b++)
+      foreach (int_windows[b][i])
+        if (int_windows[b][i].hi >= int_cleared[b] - INT_SLACK && int_windows[b][i].lo <= at) bits[b] = 1'b1;
+    foreach (rx_block_cycle[key]) begin
+      int mode;
+      int bypass;
+      int corrected;
+      int uncorr;
+      int vote_mode;
+      int vote_dist;
+      int vote_count;
+      if (key / BLOCK_KEY != epoch || out_last_cycle.exists(key)) continue;
+      if (cgf_dpi_rx_block_status(model_rx, int'(key % BLOCK_KEY), mode, bypass, corrected, uncorr, vote_mode,
+                                  vote_dist, vote_count) != 0 || uncorr != 0)
+        bits[11] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  // The last word of a block is out. A decoded super-FEC block that the model leaves uncorrectable
+  // sets UNCORR 1,156 cycles later. A block that may be cut or undecoded only may, and RS blocks never.
+  task automatic int_block_out(input longint block, input longint key);
+    int mode = block_mode(block);
+    int bypass;
+    int corrected;
+    int uncorr;
+    int vote_mode;
+    int vote_dist;
+    int vote_count;
+    out_last_cycle[key] = cycle;
+    if (mode != 1 && class_of(block) == CLASS_DECODED && stats[key].model_uncorr > 0)
+      int_event(3, cycle + UNCORR_DELAY - INT_SLACK, cycle + UNCORR_DELAY + INT_SLACK + 1);
+    else if (mode != 1 && class_of(block) != CLASS_DECODED)
+      int_event(3, cycle - 4 * CGF_BLK_INFO_WORDS, cycle + UNCORR_DELAY + INT_SLACK + 1, 1'b0);
+    if (cgf_dpi_rx_block_status(model_rx, int'(block), mode, bypass, corrected, uncorr, vote_mode, vote_dist,
+                                vote_count) != 0)
+      int_event(11, rx_block_cycle.exists(key) ? rx_block_cycle[key] : 0, cycle, 1'b0);
+    else if (uncorr != 0)
+      int_event(11, rx_block_cycle.exists(key) ? rx_block_cycle[key] : 0, cycle,
+                class_of(block) == CLASS_DECODED && rx_block_cycle.exists(key));
+  endtask
+
+  task automatic int_args();
+    int value;
+    if ($value$plusargs("expect_int_mid=%h", value)) expect_int_mid = INTS'(value);
+    if ($value$plusargs("expect_int_end=%h", value)) expect_int_end = INTS'(value);
+    if ($value$plusargs("expect_int_clear=%h", value)) expect_int_clear = INTS'(value);
+    void'($value$plusargs("int_read_block=%d", int_read_block));
+    foreach (int_cleared[i]) int_cleared[i] = -1;
+    if (client_loop) begin
+      int_event(6, 0, NEVER, 1'b0);
+      int_event(7, 0, NEVER, 1'b0);
+    end
+    if (pm_tick_period > 0 && !pm_check) begin
+      int_event(4, 0, NEVER, 1'b0);
+      int_event(5, 0, NEVER, 1'b0);
+    end
+  endtask
+
+  // INT_STATUS read in mid-run, then every bit cleared
+  task automatic int_mid_step();
+    if (int_read_block < 0 || int_mid_done) return;
+    if (int_mid_tag < 0 && tx_slot == longint'(int_read_block) * CGF_BLK_INFO_WORDS + COMMIT_SLOT + 100) begin
+      int_mid_tag = apb_push(1'b0, REG_INT_STATUS, '0);
+      int_mid_issue = cycle;
+      void'(apb_push(1'b1, REG_INT_STATUS, 32'h1FFF));
+    end
+    if (int_mid_tag >= 0 && apb.data.exists(int_mid_tag)) begin
+      logic [31:0] seen = apb.data[int_mid_tag];
+      logic [INTS-1:0] must = int_must(int_mid_issue);
+      logic [INTS-1:0] may = int_may(cycle);
+      int_mid_done = 1'b1;
+      $display("%s interrupts in block %0d: INT_STATUS 0x%04x, must 0x%04x, may 0x%04x", test_name, int_read_block,
+               seen, must, may);
+      if ((must & ~seen[INTS-1:0]) != 0 || (seen[INTS-1:0] & ~may) != 0 || seen[31:INTS] != 0)
+        fail($sformatf("INT_STATUS 0x%04x in block %0d, expected 0x%04x and at most 0x%04x", seen,
+                       int_read_block, must, may), 1'b1);
+      if ((expect_int_mid & ~must) != 0)
+        fail($sformatf("interrupts 0x%04x not due by block %0d, the test needs 0x%04x", must, int_read_block,
+                       expect_int_mid), 1'b1);
+    end
+  endtask
 
   // Loss of frame at the top. Once the FAS errors have taken the aligner out of frame, every interrupt
   // bit is cleared and only LOF is enabled, so irq must stay low until LOF is declared, rise within a
@@ -2007,7 +2251,7 @@ module tb_cgf_term;
         end
       end
       LOF_ENABLE: begin
-        if (apb_data.exists(lof_tag_enable)) begin
+        if (apb.data.exists(lof_tag_enable)) begin
           lof_quiet_from = cycle + 3;
           lof_stage = LOF_QUIET;
         end
@@ -2037,11 +2281,11 @@ module tb_cgf_term;
       end
       LOF_CLEARING: begin
         // The write's access cycle comes two cycles after apb_start, and irq follows the bit a cycle later
-        if (apb_data.exists(lof_tag_write) && lof_quiet_from < 0) lof_quiet_from = apb_start[lof_tag_write] + 4;
-        if (apb_data.exists(lof_tag_after)) begin
-          logic [31:0] status = apb_data[lof_tag_status];
-          logic [31:0] raised = apb_data[lof_tag_before];
-          logic [31:0] cleared = apb_data[lof_tag_after];
+        if (apb.data.exists(lof_tag_write) && lof_quiet_from < 0) lof_quiet_from = apb.start[lof_tag_write] + 4;
+        if (apb.data.exists(lof_tag_after)) begin
+          logic [31:0] status = apb.data[lof_tag_status];
+          logic [31:0] raised = apb.data[lof_tag_before];
+          logic [31:0] cleared = apb.data[lof_tag_after];
           if (status[1:0] != 2'b11) fail($sformatf("STATUS 0x%08x during LOF, expected OOF and LOF", status), 1'b1);
           if (!raised[1]) fail($sformatf("INT_STATUS 0x%08x after LOF, LOF bit clear", raised), 1'b1);
           if (cleared[1]) fail($sformatf("INT_STATUS 0x%08x after writing 1 to LOF", cleared), 1'b1);
@@ -2067,9 +2311,9 @@ module tb_cgf_term;
           lof_tag_status_end = apb_push(1'b0, REG_STATUS, '0);
           lof_tag_int_end = apb_push(1'b0, REG_INT_STATUS, '0);
         end
-        if (apb_data.exists(lof_tag_int_end)) begin
-          logic [31:0] status = apb_data[lof_tag_status_end];
-          logic [31:0] pending = apb_data[lof_tag_int_end];
+        if (apb.data.exists(lof_tag_int_end)) begin
+          logic [31:0] status = apb.data[lof_tag_status_end];
+          logic [31:0] pending = apb.data[lof_tag_int_end];
           if (status[1:0] != 2'b00) fail($sformatf("STATUS 0x%08x after LOF cleared", status), 1'b1);
           if (pending[1]) fail($sformatf("INT_STATUS 0x%08x, LOF set again by its clearing", pending), 1'b1);
           void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
@@ -2103,8 +2347,8 @@ module tb_cgf_term;
   int mode_checked = 0;
 
   task automatic check_mode(input int tag, input bit mode, input string what);
-    logic [31:0] value = apb_data[tag];
-    if (apb_slverr[tag] || value[8] !== mode || value[9] !== mode || value[10] !== 1'b0)
+    logic [31:0] value = apb.data[tag];
+    if (apb.slverr[tag] || value[8] !== mode || value[9] !== mode || value[10] !== 1'b0)
       fail($sformatf("STATUS 0x%08x %s, expected both modes %0d and nothing pending", value, what, mode), 1'b1);
     if (sts_fec_mode_tx !== mode || sts_fec_mode_rx !== mode)
       fail($sformatf("active modes tx %0b rx %0b %s, expected %0d", sts_fec_mode_tx, sts_fec_mode_rx, what, mode),
@@ -2129,7 +2373,10 @@ module tb_cgf_term;
     longint model_flips = 0;
     longint dut_flips = 0;
     longint residual = 0;
+    longint model_residual = 0;
     int flagged_blocks = 0;
+    int model_flagged_blocks = 0;
+    int residual_blocks = 0;
 
     // The mode test ends in the second reset, so only the checks made so far count
     if (mode_reset) begin
@@ -2144,14 +2391,25 @@ module tb_cgf_term;
       int run = int'(key / BLOCK_KEY);
       if (run != epoch || block == 0 || block > last_block) continue;
       blocks++;
+      if (class_of(block) == CLASS_LOST) continue;
       if (stats[key].out_words != CGF_BLK_INFO_WORDS)
         fail($sformatf(
              "block %0d: %0d words out, %0d in", block, stats[key].out_words, CGF_BLK_INFO_WORDS),
              1'b1);
       if (stats[key].flagged > 0) flagged_blocks++;
+      if (stats[key].model_flagged > 0) model_flagged_blocks++;
+      if (stats[key].model_residual > 0) residual_blocks++;
       model_flips += stats[key].model_flips;
       dut_flips += stats[key].dut_flips;
       residual += stats[key].residual;
+      model_residual += stats[key].model_residual;
+      // Block totals against the model as well as word by word
+      if (class_of(block) == CLASS_DECODED && (stats[key].dut_flips != stats[key].model_flips ||
+          stats[key].residual != stats[key].model_residual || stats[key].flagged != stats[key].model_flagged))
+        fail($sformatf(
+             "block %0d: %0d info flips, %0d residual, %0d words flagged, model %0d, %0d and %0d",
+             block, stats[key].dut_flips, stats[key].residual, stats[key].flagged, stats[key].model_flips,
+             stats[key].model_residual, stats[key].model_flagged), 1'b1);
       if (expect_clean && class_of(
               block
           ) == CLASS_DECODED && (stats[key].residual != 0 || stats[key].flagged != 0))
@@ -2178,6 +2436,18 @@ module tb_cgf_term;
     end
     if (blocks != last_block)
       fail($sformatf("%0d of %0d blocks finished", blocks, last_block), 1'b1);
+    if (restart_block >= 0) begin
+      int want_before = CGF_D_RX - nominal_span(0);
+      int want_after = CGF_D_RX - nominal_span(restart_words % CGF_GB_WORDS);
+      $display("%s restart: %0d idle words in block %0d, %0d words of blocks %0d and %0d ignored, block latency %0d before and %0d after (spans %0d and %0d)",
+               test_name, restart_sent, restart_block, restart_ignored, restart_block, restart_block + 1, latency_before,
+               latency_ref, nominal_span(0), nominal_span(restart_words % CGF_GB_WORDS));
+      if (restart_sent != restart_words || restart_blind)
+        fail("the receiver did not come back after the restart", 1'b1);
+      if (latency_before != want_before || latency_ref != want_after || want_before == want_after)
+        fail($sformatf("block latency %0d before the restart and %0d after, expected %0d and %0d", latency_before,
+                       latency_ref, want_before, want_after), 1'b1);
+    end
     if (expect_flagged >= 0 && flagged_blocks != expect_flagged)
       fail($sformatf("%0d blocks flagged, expected %0d", flagged_blocks, expect_flagged), 1'b1);
     if (sts_tx_underrun != underrun_seen)
@@ -2195,7 +2465,7 @@ module tb_cgf_term;
     if (latency_blocks < 2)
       fail($sformatf("block latency measured on %0d blocks only", latency_blocks), 1'b1);
     if (enc_words == 0) fail("no encoder latency measured", 1'b1);
-    if (jitter_wander && jitter > 0 && (tx_gearbox.early_words == 0 || tx_gearbox.late_words == 0 ||
+    if (jitter > 0 && (tx_gearbox.early_words == 0 || tx_gearbox.late_words == 0 ||
                        rx_gearbox.early_words == 0 || rx_gearbox.late_words == 0))
       fail($sformatf("jitter %0d not reached at both ends on both gearboxes", jitter), 1'b1);
 
@@ -2216,6 +2486,9 @@ module tb_cgf_term;
     $display(
         "%s flips: dut %0d, model %0d on info bits, %0d residual, %0d blocks flagged, %0d errors injected",
         test_name, dut_flips, model_flips, residual, flagged_blocks, injected);
+    $display(
+        "%s model: %0d residual bits in %0d blocks, %0d blocks flagged",
+        test_name, model_residual, residual_blocks, model_flagged_blocks);
     fec_report();
     pm_report();
     lof_report();
@@ -2233,12 +2506,21 @@ module tb_cgf_term;
     if (!final_answered) begin
       fail("INT_STATUS not read at the end of the run", 1'b1);
     end else begin
-      logic [31:0] seen = apb_data[final_tag];
+      logic [31:0] seen = apb.data[final_tag];
       if ((final_expect_issue & ~seen[INTS-1:0]) != 0 || (seen[INTS-1:0] & ~final_expect_answer) != 0 ||
           seen[31:INTS] != 0)
-        fail($sformatf("INT_STATUS 0x%04x, expected 0x%04x", seen, final_expect_issue), 1'b1);
+        fail($sformatf("INT_STATUS 0x%04x, expected 0x%04x and at most 0x%04x", seen, final_expect_issue,
+                       final_expect_answer), 1'b1);
       if (final_irq != (seen != 0)) fail($sformatf("irq %0b with INT_STATUS 0x%04x", final_irq, seen), 1'b1);
-      $display("%s interrupts: INT_STATUS 0x%04x, irq %0b", test_name, seen, final_irq);
+      if ((expect_int_end & ~final_expect_issue) != 0)
+        fail($sformatf("interrupts 0x%04x due at the end, the test needs 0x%04x", final_expect_issue,
+                       expect_int_end), 1'b1);
+      if ((expect_int_clear & final_expect_answer) != 0)
+        fail($sformatf("interrupts 0x%04x may be set at the end, the test needs 0x%04x clear",
+                       final_expect_answer, expect_int_clear), 1'b1);
+      if (int_read_block >= 0 && !int_mid_done) fail("INT_STATUS not read in mid-run", 1'b1);
+      $display("%s interrupts: INT_STATUS 0x%04x, irq %0b, must 0x%04x, may 0x%04x", test_name, seen, final_irq,
+               final_expect_issue, final_expect_answer);
     end
 
     if (errors == 0)
@@ -2256,10 +2538,14 @@ module tb_cgf_term;
     reset_images();
     read_args();
     pm_args();
+    int_args();
+    int_rst_fall(0);
+    int_preset_fall(0);
     read_case();
+    read_line_case();
     check_case();
     tx_gearbox = new(placement, place_seed, jitter, seed + 101, 2, jitter_wander);
-    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2, jitter_wander);
+    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2, jitter_wander, jitter_stretch);
     filler_rng = new(seed + 303);
     start_epoch();
 
@@ -2288,11 +2574,11 @@ module tb_cgf_term;
         foreach (FINAL_READS[i]) final_reads.push_back(apb_push(1'b0, FINAL_READS[i], '0));
         final_tag = apb_push(1'b0, REG_INT_STATUS, '0);
         final_cycle = cycle;
-        final_expect_issue = int_expect;
+        final_expect_issue = int_must(cycle);
       end
-      if (final_tag >= 0 && apb_data.exists(final_tag)) begin
+      if (final_tag >= 0 && apb.data.exists(final_tag)) begin
         final_answered = 1'b1;
-        final_expect_answer = int_expect;
+        final_expect_answer = int_may(cycle);
       end
       if (final_tag >= 0 && cycle > final_cycle + 200) break;
       if (cycle > watchdog) begin
@@ -2304,6 +2590,7 @@ module tb_cgf_term;
       if (!preset_level && epoch == 0 && preset_cycle < 0 && cycle == 2) begin
         presetn <= 1'b1;
         preset_level = 1'b1;
+        int_preset_rise(cycle + 1);
         void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
         void'(apb_push(1'b1, REG_SCRATCH, SCRATCH_VALUE));
         if (line_loop) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h1));
@@ -2314,6 +2601,7 @@ module tb_cgf_term;
       if (preset_level && preset_word >= 0 && preset_cycle < 0 && tx_words == preset_word) begin
         presetn <= 1'b0;
         preset_level = 1'b0;
+        int_preset_fall(cycle + 1);
         preset_cycle = cycle + 1;
         reset_images();
       end
@@ -2321,6 +2609,7 @@ module tb_cgf_term;
         presetn <= 1'b1;
         preset_level = 1'b1;
         preset_release = cycle + 1;
+        int_preset_rise(cycle + 1);
         after_preset_tag = apb_push(1'b0, REG_SCRATCH, '0);
         id_tag = apb_push(1'b0, REG_ID, '0);
         void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
@@ -2328,9 +2617,12 @@ module tb_cgf_term;
       end
 
       // Reset in mid-traffic
-      if (rst_n && epoch == 0 && reset_word >= 0 && tx_words == reset_word) begin
+      if (rst_n && epoch == 0 && reset_word >= 0 && (reset_rx ? rx_words : tx_words) == reset_word) begin
+        hold_modes();
         rst_n <= 1'b0;
         reset_cycle = cycle + 1;
+        int_rst_fall(cycle + 1);
+        if (both_resets) int_preset_fall(cycle + 1);
         release_cycle = -1;
         epoch = 1;
         start_epoch();
@@ -2346,10 +2638,12 @@ module tb_cgf_term;
           tx_gearbox.next_cycle == cycle + 1) begin
         rst_n <= 1'b1;
         release_cycle = cycle + 1;
+        int_rst_rise(cycle + 1, epoch > 0 && !preset_level);
         if (epoch > 0 && !preset_level) begin
           presetn <= 1'b1;
           preset_level = 1'b1;
-          end
+          int_preset_rise(cycle + 1);
+        end
         if (epoch > 0) begin
           after_reset_tag = apb_push(1'b0, REG_SCRATCH, '0);
           if (both_resets) void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
@@ -2363,7 +2657,7 @@ module tb_cgf_term;
         if (mode_stage == 0 && epoch > 0 && release_cycle >= 0 && cycle >= release_cycle + 8) begin
           mode_tag   = apb_push(1'b0, REG_STATUS, '0);
           mode_stage = 1;
-        end else if (mode_stage == 1 && apb_data.exists(mode_tag)) begin
+        end else if (mode_stage == 1 && apb.data.exists(mode_tag)) begin
           check_mode(mode_tag, 1'b1, "after rst_n alone");
           rst_n   <= 1'b0;
           presetn <= 1'b0;
@@ -2380,7 +2674,7 @@ module tb_cgf_term;
         end else if (mode_stage == 3 && cycle >= mode_cycle + 8) begin
           mode_tag   = apb_push(1'b0, REG_STATUS, '0);
           mode_stage = 4;
-        end else if (mode_stage == 4 && apb_data.exists(mode_tag)) begin
+        end else if (mode_stage == 4 && apb.data.exists(mode_tag)) begin
           check_mode(mode_tag, 1'b0, "after both resets");
           break;
         end
@@ -2394,6 +2688,8 @@ module tb_cgf_term;
       drive_rx(cycle + 1);
       drive_fec();
       pm_tick <= pm_tick_period > 0 && (cycle + 1) % pm_tick_period == 0;
+      if (pm_tick_period > 0 && (cycle + 1) % pm_tick_period == 0) int_event(12, cycle + 1, cycle + 7);
+      int_mid_step();
     end
 
     report();

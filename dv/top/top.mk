@@ -104,6 +104,40 @@ TOP_ARGS_pm-rs-mask := +seed=44 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS
 	+ber_first=33 +ber_last=36 +blocks=38 +expect_switches=1 +pm_check +pm_rs_check +inj_mask_bits=32 \
 	+inj_mask_mfas=17 +inj_mask_word=59 +pm_tick_period=2000
 
+# Interrupt sources. A dead pattern makes block 1 uncorrectable, so INT_STATUS.UNCORR must be set when
+# it is read in block 4, and every bit is then cleared. The RS blocks from block 33 hold uncorrectable
+# codewords, so RS_UNCORR must be set at the end and UNCORR must still be clear.
+TOP_TESTS += uncorr-rs
+TOP_ARGS_uncorr-rs := +seed=62 +placement=short +case=$(TOP_CASES)/top_dead_4x4.txt +case_block=1 \
+	+int_read_block=4 +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=62 +ber_first=33 +ber_last=34 +blocks=36 \
+	+expect_switches=1 +expect_int_mid=8 +expect_int_end=800 +expect_int_clear=8
+
+# An RS codeword with nine byte errors at distance eight from another codeword in block 34, which the
+# decoder miscorrects. Words, RS records and every counter must equal the model's.
+TOP_TESTS += rs-miscorrect
+TOP_ARGS_rs-miscorrect := +seed=46 +placement=spread +commit_a=0,1,32 +blocks=35 +expect_switches=1 \
+	+line_case=$(TOP_CASES)/top_rs_miscorrect.txt +line_case_block=34 +expect_miscorrect=1 +pm_check \
+	+pm_rs_check +pm_tick_period=2000
+
+# Every block's receive span stretched by 2J (word 0 at -J, the last input word at +J), so the latency
+# must be exactly 2J below that of the placement
+TOP_TESTS += jitter-stretch
+TOP_ARGS_jitter-stretch := +seed=23 +placement=long +jitter=32 +jitter_stretch +ber=2.0e-3 +blocks=3
+
+# rst_n alone 300 receive words into block 33, the first RS block at the receiver, when both sides have
+# switched. The active modes and the previous block's mode (super-FEC) hold, so the words of frame rows 0
+# to 17 of the first block after the reset must be flagged.
+TOP_TESTS += reset-rs-prev
+TOP_ARGS_reset-rs-prev := +seed=57 +placement=spread +commit_a=0,1,32 +reset_word=67620 +reset_rx +blocks=3 \
+	+expect_switches=1
+
+# A far-end restart: 100 idle words on the receive line after frame 3 of block 2, at the bunched placement
+# with the shortest span. Blocks 2 and 3 are lost while the receiver re-frames, and from block 4 on every
+# word must again leave CGF_D_RX after its line word, with the block latency of the new phase (1,331
+# cycles, the longest span, against 1,450 before).
+TOP_TESTS += restart
+TOP_ARGS_restart := +seed=24 +placement=short +restart_block=2 +restart_words=100 +ber=2.0e-3 +blocks=5
+
 # Power-up from random flop state. The datapath reset is asserted three edges after rst_n falls, so the
 # checkers see random state until then. Seed 43 once made the encoder checker fire at the first edge.
 TOP_TESTS += power-up-43
@@ -124,7 +158,7 @@ TOP_ARGS_mode-reset := +seed=55 +placement=spread +commit_a=0,1,32 +commit_b=34,
 TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,32 +commit_b=34,0,32 \
 	+preset_word=81600 +blocks=70 +expect_switches=2
 
-.PHONY: test-top top-2000 top-cases test-top-lof top-lof-full
+.PHONY: test-top top-2000 top-2000-above top-cases test-top-lof top-lof-full
 
 # The testbench build shortens loss of frame to TOP_LOF_FRAMES frames (see test-top-lof). Only the hot
 # code is compiled at -O2, because raising the start-up code too costs build time and saves nothing.
@@ -158,12 +192,26 @@ test-top: $(TOP_RUNS)
 	  if [ "$$n" -ne 0 ]; then echo "test-top: FAIL ($$n of $(words $(TOP_TESTS)) tests)"; exit 1; fi
 	@echo "test-top: PASS ($(words $(TOP_TESTS)) tests)"
 
-# All 2,000 seeded blocks of the threshold run, outside CI
+# All 2,000 seeded blocks of the threshold run, outside CI. TOP_LONG_BASE and TOP_LONG_BLOCKS run a part
+# of them (blocks base+1 to base+count of the seeded patterns), so the 2,000 can be split across runs.
+TOP_LONG_BASE ?= 0
+TOP_LONG_BLOCKS ?= 2000
+TOP_LONG_ARGS = +placement=random +ber_seed=$(TOP_BER_SEED) +ber_first=1 +pattern_base=$(TOP_LONG_BASE) \
+	+blocks=$(TOP_LONG_BLOCKS) +verilator+rand+reset+2
+TOP_LONG_LOG = $(TOP_OUT)/$(1)-$(TOP_LONG_BASE)-$(TOP_LONG_BLOCKS).log
+
 top-2000: $(TOP_BIN)
-	$(TOP_BIN) +test=top-2000 +seed=2000 +placement=random +place_seed=21 +ber=$(TOP_BER_THRESHOLD) \
-	  +ber_seed=$(TOP_BER_SEED) +ber_first=1 +pattern_base=0 +blocks=2000 +expect_clean \
-	  +verilator+rand+reset+2 +verilator+seed+2000 | tee $(TOP_OUT)/top-2000.log
-	@grep -q '^PASS' $(TOP_OUT)/top-2000.log
+	$(TOP_BIN) +test=top-2000 +seed=2000 +place_seed=21 +ber=$(TOP_BER_THRESHOLD) $(TOP_LONG_ARGS) +expect_clean \
+	  +verilator+seed+2000 | tee $(call TOP_LONG_LOG,top-2000)
+	@grep -q '^PASS' $(call TOP_LONG_LOG,top-2000)
+
+# The same blocks above the threshold, outside CI. Some blocks keep residual errors or are flagged
+# there, and every word, flag, flip count and residual must equal the model's.
+TOP_BER_2000_ABOVE ?= 3.9e-3
+top-2000-above: $(TOP_BIN)
+	$(TOP_BIN) +test=top-2000-above +seed=2001 +place_seed=22 +ber=$(TOP_BER_2000_ABOVE) $(TOP_LONG_ARGS) \
+	  +print_limit=20 +verilator+seed+2001 | tee $(call TOP_LONG_LOG,top-2000-above)
+	@grep -q '^PASS' $(call TOP_LONG_LOG,top-2000-above)
 
 # Loss of frame from frame 1 of block 2 until LOF is declared and its interrupt checked. The default
 # count of 2568 frames takes about two million cycles, so CI runs the test on the testbench build with
