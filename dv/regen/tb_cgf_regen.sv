@@ -222,20 +222,8 @@ module tb_cgf_regen;
   int raw_blocks = 0;
 
   // Register port, one transfer at a time
-  typedef struct {
-    bit write;
-    int addr;
-    logic [31:0] data;
-    int tag;
-  } apb_op_t;
-
-  apb_op_t apb_queue[$];
-  apb_op_t apb_op;
-  bit apb_busy = 1'b0;
+  cgf_apb apb = new();
   bit preset_level = 1'b0;
-  int apb_tags = 0;
-  logic [31:0] apb_data[int];
-  bit apb_slverr[int];
   int commit_tag = -1;
   int after_reset_tag = -1;
   int after_preset_tag = -1;
@@ -256,82 +244,33 @@ module tb_cgf_regen;
   endfunction
 
   function automatic int apb_push(input bit write, input int addr, input logic [31:0] data);
-    apb_op_t op;
-    op.write = write;
-    op.addr  = addr;
-    op.data  = data;
-    op.tag   = apb_tags++;
-    apb_queue.push_back(op);
-    return op.tag;
+    return apb.push(write, addr, data);
   endfunction
 
   task automatic apb_step();
-    if (!preset_level) begin
-      psel    <= 1'b0;
-      penable <= 1'b0;
-      if (apb_busy) fail($sformatf("register access to 0x%03x cut by presetn", apb_op.addr));
-      apb_busy = 1'b0;
-      return;
-    end
-    if (psel && penable) begin
-      if (!pready) return;
-      apb_data[apb_op.tag]   = prdata;
-      apb_slverr[apb_op.tag] = pslverr;
-      if (pslverr && apb_op.write) fail($sformatf("register write to 0x%03x refused", apb_op.addr));
-      apb_busy = 1'b0;
-      psel    <= 1'b0;
-      penable <= 1'b0;
-      return;
-    end
-    if (psel) begin
-      penable <= 1'b1;
-      return;
-    end
-    if (apb_queue.size() == 0) return;
-    apb_op   = apb_queue.pop_front();
-    apb_busy = 1'b1;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    paddr   <= 12'(apb_op.addr);
-    pwrite  <= apb_op.write;
-    pwdata  <= apb_op.write ? apb_op.data : '0;
-    pstrb   <= apb_op.write ? 4'hF : 4'h0;
+    apb_phase_e phase = apb.step(preset_level, pready, prdata, pslverr, cycle);
+    psel    <= apb.psel;
+    penable <= apb.penable;
+    paddr   <= apb.paddr;
+    pwrite  <= apb.pwrite;
+    pwdata  <= apb.pwdata;
+    pstrb   <= apb.pstrb;
+    if (phase == APB_CUT) fail($sformatf("register access to 0x%03x cut by presetn", apb.op.addr));
+    if (phase == APB_DONE && pslverr && apb.op.write)
+      fail($sformatf("register write to 0x%03x refused", apb.op.addr));
   endtask
 
   task automatic check_read(input int tag, input logic [31:0] want, input string what);
-    if (tag < 0) return;
-    if (!apb_data.exists(tag)) fail($sformatf("%s: register read not answered", what), 1'b1);
-    else if (apb_slverr[tag] || apb_data[tag] !== want)
-      fail($sformatf(
-           "%s: read 0x%08x (pslverr %0b), expected 0x%08x",
-           what,
-           apb_data[tag],
-           apb_slverr[tag],
-           want
-           ), 1'b1);
+    string problem = apb.check_read(tag, want, what);
+    if (problem != "") fail(problem, 1'b1);
   endtask
 
   task automatic read_args();
     string text;
     real   value;
-    if ($value$plusargs("test=%s", text)) test_name = text;
-    void'($value$plusargs("seed=%d", seed));
-    if ($value$plusargs("placement=%s", text)) begin
-      case (text)
-        "spread": placement = PLACE_SPREAD;
-        "short":  placement = PLACE_SHORT;
-        "long":   placement = PLACE_LONG;
-        "random": placement = PLACE_RANDOM;
-        default:  $fatal(1, "FAIL: unknown placement %s", text);
-      endcase
-    end
-    void'($value$plusargs("place_seed=%d", place_seed));
-    void'($value$plusargs("blocks=%d", last_block));
-    if ($value$plusargs("ber=%f", value)) ber = value;
+    read_run_args(test_name, seed, placement, place_seed, last_block, ber, ber_seed, ber_first, ber_last, reset_word,
+                  preset_word);
     if ($value$plusargs("rs_ber=%f", value)) rs_ber = value;
-    void'($value$plusargs("ber_seed=%d", ber_seed));
-    void'($value$plusargs("ber_first=%d", ber_first));
-    void'($value$plusargs("ber_last=%d", ber_last));
     if ($value$plusargs(
             "far_commit=%s", text
         ) && $sscanf(
@@ -347,11 +286,8 @@ module tb_cgf_regen;
     fec_follow = $test$plusargs("follow");
     void'($value$plusargs("lof_block=%d", lof_block));
     void'($value$plusargs("lof_frames=%d", lof_frames_bad));
-    void'($value$plusargs("reset_word=%d", reset_word));
-    void'($value$plusargs("preset_word=%d", preset_word));
     void'($value$plusargs("expect_tx_rs=%d", expect_tx_rs));
     void'($value$plusargs("expect_rx_rs=%d", expect_rx_rs));
-    if (ber_last < 0) ber_last = last_block;
     if (!$value$plusargs("watchdog=%d", watchdog))
       watchdog = (longint'(last_block) + 6) * CGF_BLK_WORDS * CGF_GB_PERIOD / CGF_GB_WORDS + 2 * D_REGEN +
           (reset_word >= 0 ? reset_word * CGF_GB_PERIOD / CGF_GB_WORDS + 2 * D_REGEN : 0);
@@ -686,14 +622,14 @@ module tb_cgf_regen;
     check_read(after_reset_tag, SCRATCH_VALUE, "SCRATCH in the first cycle after rst_n");
     check_read(after_preset_tag, 32'h0, "SCRATCH in the first cycle after presetn");
     check_read(id_tag, ID_VALUE, "ID after presetn");
-    if (commit_tag >= 0 && !apb_data.exists(commit_tag))
+    if (commit_tag >= 0 && !apb.data.exists(commit_tag))
       fail("transmit change request never written", 1'b1);
 
-    if (!apb_data.exists(status_tag) || !apb_data.exists(int_tag)) begin
+    if (!apb.data.exists(status_tag) || !apb.data.exists(int_tag)) begin
       fail("STATUS and INT_STATUS not read at the end of the run", 1'b1);
     end else begin
-      status = apb_data[status_tag];
-      events = apb_data[int_tag];
+      status = apb.data[status_tag];
+      events = apb.data[int_tag];
       $display("%s registers: STATUS 0x%08x, INT_STATUS 0x%08x", test_name, status, events);
       if (status[STATUS_MODE_TX] != 1'(last_tx_mode) || status[STATUS_MODE_RX] != 1'(last_rx_mode) ||
           status[STATUS_PENDING])
@@ -738,7 +674,7 @@ module tb_cgf_regen;
         int_tag = apb_push(1'b0, REG_INT_STATUS, '0);
         final_cycle = cycle;
       end
-      if (final_cycle >= 0 && apb_data.exists(int_tag)) break;
+      if (final_cycle >= 0 && apb.data.exists(int_tag)) break;
       if (final_cycle >= 0 && cycle > final_cycle + 200) break;
       if (cycle > watchdog) begin
         fail($sformatf("watchdog at %0d cycles", watchdog), 1'b1);
