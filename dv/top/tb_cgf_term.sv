@@ -2044,9 +2044,12 @@ module tb_cgf_term;
   endfunction
 
   // Resets: no event is taken while either is held, and a register reset clears every bit
+  // We restart the client slots at the request, while the ports still work for two cycles and the
+  // framer is in mid-frame, so the frame start we offer there may leave a slot without a transfer.
   function automatic void int_rst_fall(input longint at);
     int_in_frame = !acquiring;
     int_rst_from = at;
+    int_event(6, at - 1, at + 3, 1'b0);
   endfunction
 
   function automatic void int_rst_rise(input longint at, input bit with_preset);
