@@ -105,11 +105,12 @@ TOP_ARGS_pm-rs-mask := +seed=44 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS
 	+inj_mask_mfas=17 +inj_mask_word=59 +pm_tick_period=2000
 
 # Interrupt sources. A dead pattern makes block 1 uncorrectable, so INT_STATUS.UNCORR must be set when
-# it is read in block 4, and every bit is then cleared. The RS blocks from block 33 hold uncorrectable
+# it is read in block 8 (counted on the transmit side, so about two blocks later at the monitor), and
+# every bit is then cleared. The RS blocks from block 33 hold uncorrectable
 # codewords, so RS_UNCORR must be set at the end and UNCORR must still be clear.
 TOP_TESTS += uncorr-rs
 TOP_ARGS_uncorr-rs := +seed=62 +placement=short +case=$(TOP_CASES)/top_dead_4x4.txt +case_block=1 \
-	+int_read_block=4 +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=62 +ber_first=33 +ber_last=34 +blocks=36 \
+	+int_read_block=8 +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=62 +ber_first=33 +ber_last=34 +blocks=36 \
 	+expect_switches=1 +expect_int_mid=8 +expect_int_end=800 +expect_int_clear=8
 
 # An RS codeword with nine byte errors at distance eight from another codeword in block 34, which the
