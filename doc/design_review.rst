@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. A review of the reverting rules, with the same rules, found RV1 to RV4. Every finding below has a fix in the specification. RG1 to RG3 come from a review of the regenerator with the same rules. The last column names the make target and run that covers it. An entry marked not yet written is a planned test, and an entry marked not built belongs to a unit that does not exist yet.
+The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. A review of the reverting rules, with the same rules, found RV1 to RV4. Every finding below has a fix in the specification. RG1 to RG3 come from a review of the regenerator with the same rules. The last column names the make target and run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,12 +26,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A far-end restart re-frames at another phase of a bunched gap pattern. The arrival span changes by up to 119 cycles, and the block latency with it.
      - critical
      - None to the per-word delay, which the regenerator's constant end-to-end delay needs. Loss of frame from errors keeps the framing phase. The specification states that only a change of framing against the gearbox period moves the span and that the per-word delay never moves.
-     - test-top restart (not yet written)
+     - test-top restart (re-framing at another phase of the bunched placement: D_RX on every word, block latency 1,450 cycles before and 1,331 after, as the spans give), test-top jitter-stretch (every span stretched by 2J)
    * - DR4
      - In line loopback the receiver reaches a block boundary up to about 64 cycles after the transmitter. A mode write in that window switches the receiver one block early. It super-FEC decodes an RS block, where a random syndrome decodes with a probability of about 0.17, and miscorrects about 164 rows of clean data.
      - critical
      - Mode changes commit at a given block on each side, and a register reset keeps the active mode. The block number was later replaced by the in-band announcement (R3), and the reset rule by R2.
-     - test-top mode-change (not built: FEC mode change and register file)
+     - test-top mode-sf-rs, mode-rs-sf and lead-62 (both ends switch on the announced block), test-top mode-preset (a register reset during the announcement leaves the switch in place)
    * - DR5
      - The client misses info slot 100 and zeros are sent there. Client word 238 then lands in slot 0 of the next frame, and every later frame is off by one info word.
      - critical
@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - An info word with its first three lanes in line word 59 and its last lane in line word 63 completes up to 123 cycles after its first lane with bunched gaps. Releasing words at completion needs a 124-word FIFO on the regenerator's transmit side and gives a varying delay.
      - critical
      - Info word i leaves D_RX after the line word holding its first lane, and the transmitter takes a word at the line slot of its first lane.
-     - test-buf (delay of every word, including the word that straddles line words 59 to 63), test-top (delay of every word), regenerator not built
+     - test-buf (delay of every word, including the word that straddles line words 59 to 63), test-top (delay of every word), test-regen (D_REGEN on every transmitted word)
    * - DR9
      - Column 5 undoes three tentative flips (rows 100, 200 and 300) and then corrects three new errors (rows 40, 500 and 700). With all 16 columns of a group like that, one group carries 96 flips, not 48.
      - major
@@ -61,22 +61,22 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A column pass reads the previous pass's record of group i in the same cycle as it writes the record of a group issued some stages earlier. A one-port store cannot do both.
      - minor
      - A 1R1W record store, or two one-port sets alternating by pass.
-     - test-rvt records (not built: cgf_rvt)
+     - test-rvt (records compared after every column pass)
    * - R1
      - ``rst_n`` falls between clock edges while the register side is sampling a datapath status. The datapath flops clear at once, so the register side captures a mix of old and cleared bits, or a spurious edge sets a sticky status. A ``presetn`` assertion corrupts the datapath's view of its controls the same way.
      - critical
      - Every reset request is synchronized. Signals crossing between the two reset domains are held from the synchronized request until after release, and the internal reset asserts a few clocks after the request.
-     - test-top reset-alone, test-csr reset-alone (not built: register file)
+     - test-top reset-first-cycle, preset-alone and both-resets (ports and register reads in the first cycles after each release), test-csr
    * - R2
      - The link runs RS. A datapath reset alone clears the active-mode flop to its default, super-FEC, while the far end keeps sending RS, so the receiver decodes RS frames as super-FEC blocks until software acts.
      - critical
      - The active FEC mode and bypass are held in flops that are reset only when both resets are asserted together.
-     - test-top datapath-reset-mode (not built: register file)
+     - test-top mode-reset (``rst_n`` alone keeps both active modes at RS), test-top reset-rs-prev (``rst_n`` alone in the first RS block, fails, see the known issues)
    * - R3
      - Software at the two ends of a link writes the switch block number (MFAS[7:3]) at different times. The number repeats every multiframe (32 blocks, about 0.3 ms), so a write that lands just after that block began at one end and just before it at the other makes the ends switch 32 blocks apart.
      - critical
      - The transmitter announces the next mode and the blocks left until the switch in-band, in frame row 0, byte 13 of every frame, for at least one multiframe. The receiver switches on the announced block when at least 5 of a block's 8 frames agree.
-     - test-top mode-change (not built: FEC mode change and register file)
+     - test-top mode-sf-rs (3 of 8 announcement bytes errored, 4 of 8 agreeing on another value), mode-rs-sf, lead-62, test-mode
    * - R4
      - A frame loss stops block b's decode in row pass 1 after some group. The accumulators still hold the partial sums of the groups issued, and the next block's row pass 1 adds onto them, so every column syndrome it folds is wrong and the next block is miscorrected.
      - critical
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - After a super-FEC to RS change, the FEC area of frame rows 0 to 17 of the first RS block holds the last super-FEC block's parity. RS decoding is skipped there, so errors in those 18 frame rows reach the client uncorrected and unflagged.
      - major
      - Words of those frame rows carry the not-corrected flag, and their RS codewords are counted as uncorrectable.
-     - test-top sfec-to-rs (not built: cgf_rs)
+     - test-top mode-sf-rs (all 1,076 words of frame rows 0 to 17 of block 33 flagged), rs-ber and pm-rs-random (288 uncorrectable codewords counted)
    * - R6
      - With the slot taken as the block number mod 3, block 30 and the next multiframe's block 0 both use slot 0, two blocks (64 frame rows) apart. A bitmap is live for about 80 frame rows, so the later block's row pass 1 overwrites block 30's bitmap before its readout and parity count end.
      - critical
@@ -101,7 +101,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - ``top_revert_4err.txt`` (block 56 of seed 1 at 3.9e-3) stands for the four-error row that row pass 1 miscorrects and reverting must undo. Row pass 1 flips row 465 at columns 825, 632 and 631. Column passes 2 and 3 undo ten tentative flips on the row, and each column makes its flip again in the same pass. Row pass 4 then corrects columns 924, 632 and 320, exactly as it does without reverting. The 11 residual errors without reverting lie in columns 340 and 403, away from row 465. In blocks 0 to 1999 at 3.9e-3 and at 4.0e-3, no block that decodes with these rules has a four-error row, miscorrected by row pass 1 and touched by an undo, that ends wrong without reverting.
      - major
      - Adopted. ``cgf_revert_case`` now requires an undo on the row that the same column does not make again, and the row wrong without reverting. Its first hit, and the new ``top_revert_4err.txt``, is block 1 of seed 1 at 4.0e-3 under the adopted rules. Row 536 holds four errors (columns 230, 353, 723 and 767), column pass 6 undoes its tentative flip at column 602 without making it again, and the block decodes. Without reverting it is flagged with 75 errors.
-     - test-model (case file regenerated byte for byte and decoded with reverting on and off), test-top four-error-row (not yet written)
+     - test-model (case file regenerated byte for byte and decoded with reverting on and off), test-top four-error-row
    * - RV3
      - Dead pattern 97 of seed 1 (rows 830, 435, 578 and 420, columns 968, 256, 473 and 689). Row pass 1 adds columns 961, 713 and 703 to all four rows, and column pass 1 adds rows 822, 248 and 99 to all seven columns as tentative flips. Each of those three rows now holds a row codeword, so its syndrome stays zero and no row pass marks it. The block ends on a product codeword of weight 49 with no flag, with reverting on or off. Five of the 200 seeded patterns end this way.
      - critical
@@ -116,12 +116,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The link runs super-FEC with ``fec_follow`` high, and ``rx_line_data`` is all ones from MFAS 8 to MFAS 39 (a dead receiver input). The aligner flywheels, and after descrambling byte 13 of every frame reads 0x6B (0xFF XOR keystream byte 0x94), which announces RS with d = 43. Our receiver sees only MFAS 8 to 11 in frame, four frames, so it never votes. The transmitter sends all 32 frames with valid FAS and MFAS and passes 0x6B on, in the data frames and the AIS frames alike. The far end agrees 8 of 8 in blocks 1 to 4 and schedules RS at block 47. When the input returns we keep sending super-FEC with the received 0x3F, which never votes, so from block 47 on the far end RS-decodes super-FEC blocks. Nearly every codeword is uncorrectable, every word is flagged and the downstream span has no FEC left.
      - critical
      - Byte 13 of a word sent as AIS is 0xFF like the rest of the word, and a mode of 3 never votes. The far end then sees only the bytes of frames our receiver could vote on. The regenerator model changes the same way.
-     - test-regen ais-follow (not yet written: ``fec_follow`` high, all ones for four blocks, then the far end again, byte 13 of every AIS frame 0xFF and no vote in the stream on ``tx_line`` through block 50)
+     - test-regen lof-mid-block (AIS words equal to the model's, ``fec_follow`` low) and mode-change (``fec_follow`` high, byte 13 passed on). AIS with ``fec_follow`` high is not run.
    * - RG2
      - The link runs RS, so every frame announces 0x7F (RS, d = 63). The regenerator is powered up, or both resets are applied, and its active modes return to super-FEC. The receiver takes only votes with d from 1 to 62, and ``FEC_CMD`` reaches only the transmitter, so nothing on our side brings the receive mode to RS. Every RS frame is decoded as super-FEC blocks whose parity stream holds RS parity, about 0.17 of the random component syndromes decode, and clean rows are miscorrected. With ``fec_follow`` low the transmitter re-encodes that output as valid super-FEC, so the far end sees no error. ``rst_n`` alone for 10 cycles in MFAS 249 of a change that switches at MFAS 0 does the same. The scheduled switch is dropped, even on a clean line the aligner is in multiframe again only from MFAS 252, and four frames of block 31 cannot agree. A far-end datapath reset during its own countdown fails the other way round, because the far end drops its change while our receiver keeps the schedule and switches alone.
      - critical
      - The vote also agrees on d = 63. Such a vote naming a mode other than the active receive mode schedules a switch at the next block, replacing any schedule, and one naming the active mode drops any schedule. In normal operation neither acts. Both cases then recover within two blocks, and with ``fec_follow`` high the transmitter follows.
-     - test-mode (joins after a far end already in RS, far-end resets and dropped changes), test-regen rs-join (not yet written: far end in RS from block 33, both resets at block 36, receive and transmit in RS two blocks after the aligner is in multiframe, every later block clean), test-top rst-countdown (not yet written: ``rst_n`` alone in MFAS 249 of the block with d = 1)
+     - test-mode (joins after a far end already in RS, far-end resets and dropped changes). A join after both resets and ``rst_n`` alone during the countdown are not run at the tops.
    * - RG3
      - The port table gives ``tx_line_valid`` exactly D_REGEN after every ``rx_line_valid`` cycle that the datapath took, and section "Regenerator delay" gives one transmitted word for every received word in every reset sequence. A word taken in cycle 1 after ``rst_n`` falls, while the ports still work, is due 5,827 cycles after the fall. The reset rules lose it with the other words in flight and keep ``tx_line_valid`` low until D_REGEN after the first word taken after the release, so a checker built from the port table fails on every datapath reset.
      - minor

@@ -10,7 +10,7 @@ Stimulus shared by the tests
 
 Gearbox placements. The placement set used wherever a test says "every placement" is: gaps spread evenly, gaps bunched at a framing phase that gives the shortest span (4,366 cycles), gaps bunched at a phase that gives the longest span (4,485 cycles), and eight seeded random placements. Requests on the transmit side use the same set. The tests written so far use the first three and one or two seeded random placements each.
 
-Jitter. Starting from a placement, each word is moved by a seeded amount of at most ``CGF_JITTER`` (32) cycles, keeping word order.
+Jitter. Starting from a placement, each word is moved by a seeded amount of at most ``CGF_JITTER`` (32) cycles, keeping word order. Each word draws its move from the whole range -J to +J. Word order is then restored by moving the words before an early word earlier and the words after a late word later, each still within J of its own slot, so words land at -J as well as at +J.
 
 Errors. The model's seeded binary symmetric and burst channel, or a directed pattern from ``dv/tests/cases/``. Patterns found by a seeded search in the model are committed there with the seed that found them.
 
@@ -525,21 +525,33 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``test-top``
      - passing
    * - restart
-     - Far end re-frames at another phase: per-word delay stays ``CGF_D_RX``, latency before and after within 1,331 to 1,450 cycles
+     - A far-end restart as 100 idle words on the receive line after frame 3 of block 2, at the bunched placement with the shortest span (``restart``). The receiver leaves the frame and re-frames 100 words later in the gearbox period, so blocks 2 and 3 are lost and ignored. From block 4 on every word must leave ``CGF_D_RX`` after its line word and match the model, and the block latency must be that of the new phase: 1,450 cycles before the restart and 1,331 after, as the nominal spans give. OOF and OOM must be raised.
      - ``test-top``
-     - not yet written
+     - written, not run. It passes Verilator's lint, but no build with it finished in time.
    * - jitter
-     - Jitter of up to 32 cycles on receive and transmit at BER 2.0e-3: no decode cut, no word lost, latency spread within 4J, every ``tx_line_req`` answered ``CGF_D_TX`` cycles later, one encoder latency, every line word equal to the model's. In ``jitter`` each word draws its own move at a seeded random placement. A word can move early only into a gap, so that test never reaches -J. ``jitter-short``, ``jitter-long`` and ``jitter-wander`` (shortest span, longest span and a random placement) sweep an offset from -J to +J and back on both gearboxes, and check that words land at both ends.
+     - Jitter of up to 32 cycles on receive and transmit at BER 2.0e-3: no decode cut, no word lost, latency spread within 4J, every ``tx_line_req`` answered ``CGF_D_TX`` cycles later, one encoder latency, every line word equal to the model's, and words at both -J and +J on both gearboxes. In ``jitter`` each word draws its own move from -J to +J at a seeded random placement. ``jitter-short``, ``jitter-long`` and ``jitter-wander`` (shortest span, longest span and a random placement) sweep an offset from -J to +J and back on both gearboxes. ``jitter-stretch`` holds word 0 of every block at -J and its last input word at +J on the receive side at the placement with the longest span, so every span is stretched by 2J and the decode has the least margin. Every block latency must then be exactly 2J below that of the placement (1,267 cycles).
      - ``test-top``
-     - passing
+     - passing for ``jitter`` and ``jitter-stretch`` with the per-word draw from -J to +J (``jitter-stretch``: block latency 1,267 on every block, words at -J and +J on both gearboxes). ``jitter-short``, ``jitter-long`` and ``jitter-wander`` were not run again, and their sweep is unchanged.
    * - reset-first-cycle
      - ``rst_n`` alone at line word 5,580, with block 2 arriving, block 1 in decode and block 0 in readout: ports quiet from the second cycle after the fall, release at a gearbox period start so that requests and line words come from the first cycle, first accepted request in the cycle of the first ``s_axis_tready``, blocks after release bit-exact. A read of ``SCRATCH`` started in the first cycle after release returns the value written before the reset.
      - ``test-top``
-     - passing
+     - failed once on the interrupt check with the new expectations (``INT_STATUS`` 0x0045, TX_UNDERRUN not expected). The testbench restarts its client slots at the ``rst_n`` request while the ports still work for two cycles, so it now allows that event there. Not run again with that change.
    * - Registers in every top test
-     - The tests' controls are written over APB, starting while the datapath is still in reset. At the end of each run ``STATUS``, ``INJ_COUNT``, ``TX_DISCARD``, ``RS_CORR``, ``RS_UNCORR`` and the eight ``PM_*`` registers are read and compared with the signals behind them, and ``INT_STATUS`` with an independent count of the events of the interrupt table, with ``irq`` following it. The sources seen so far: OOF and OOM (``lof-mid-block``, ``reset-first-cycle``), LOF (``lof``), UNCORR (``dead-pattern``, ``ber-above``), TX_UNDERRUN (``burst-underrun``, ``client-loop``), and the ones of the mode and counter tests.
+     - The tests' controls are written over APB, starting while the datapath is still in reset. At the end of each run ``STATUS``, ``INJ_COUNT``, ``TX_DISCARD``, ``RS_CORR``, ``RS_UNCORR`` and the eight ``PM_*`` registers are read and compared with the signals behind them, and ``INT_STATUS`` with the events of the interrupt table, with ``irq`` following it. Every expected event comes from the model's streams or from the testbench's own stimulus, as a window of cycles: UNCORR 1,156 cycles after the last word of each super-FEC block that the model leaves uncorrectable, RS_UNCORR for each block with an uncorrectable RS codeword in the model, MODE_TX and MODE_RX when the model's block mode changes, SD and SF when the reference fed with the model's corrected bits declares them, OOF and OOM after our own FAS errors, restart or datapath reset in frame, LOF in the ``lof`` test, TX_UNDERRUN for every client slot we leave empty and PM_TICK for every ``pm_tick`` we drive. A bit must be set when one of its windows closed before the read, after the last write of 1 and away from the reset holds, and may be set only when a window reaches past that write. Blocks that may be cut or undecoded, the client loopback and a ``pm_tick`` without the monitoring checks give only may-windows. FLIP_OOB and TX_DISCARD have no source outside the client loopback and must stay clear.
      - ``test-top``
-     - passing
+     - passing with the expectations from the model and the stimulus in ``dead-pattern`` (UNCORR), ``lof-mid-block`` (OOF and OOM), ``burst-underrun`` (TX_UNDERRUN), ``ber-above``, ``jitter`` and ``jitter-stretch``. The other tests were not run again with them (see ``reset-first-cycle``).
+   * - uncorr-rs
+     - Super-FEC blocks set ``INT_STATUS.UNCORR`` and RS blocks leave it clear (``uncorr-rs``). A dead pattern makes block 1 uncorrectable, so ``INT_STATUS`` read in transmit block 8 must hold UNCORR, and every bit is then cleared. The change to RS at block 33 and errors at 2.0e-3 in blocks 33 and 34 give uncorrectable RS codewords, so at the end RS_UNCORR must be set and UNCORR clear.
+     - ``test-top``
+     - failed on its first run, which read ``INT_STATUS`` in transmit block 4, before block 1's UNCORR event was due, and so also cleared the bit too early. The read is now in block 8, not yet run to the end. The end of the first run already showed MODE_TX, MODE_RX and RS_UNCORR set exactly as the model gives.
+   * - rs-miscorrect
+     - An RS codeword that the decoder miscorrects, in block 34 after the change to RS (``top_rs_miscorrect.txt``, built by ``make top-cases``). A single information symbol gives a codeword of weight 17, and nine of its parity symbols are put on the line, so the decoder corrects to that codeword with eight wrong symbols. The model must show the miscorrection, and the words, the flags, the RS frame row records at ``cgf_pm`` (corrected ones, zeros and symbols, corrected and uncorrectable codewords), the PM intervals and ``RS_CORR`` and ``RS_UNCORR`` must equal the model's.
+     - ``test-top``
+     - passing. The codeword is corrected with 8 wrong symbols (16 ones and 19 zeros), 4 info bits of block 34 are left wrong and unflagged as in the model, and ``RS_CORR`` and ``RS_UNCORR`` end at 1 and 288 like the model's.
+   * - reset-rs-prev
+     - ``rst_n`` alone 300 receive words into block 33, the first RS block at the receiver (``reset-rs-prev``). Both active modes hold at RS and the previous block's mode at super-FEC, so every word of frame rows 0 to 17 of the first block after the reset that leaves in frame must be flagged, as the model gives. The RS counters are bounded by the model's with and without that block, which is where the aligner acquires.
+     - ``test-top``
+     - written, not run, as ``restart``. It is expected to fail on the current RTL, which reads the previous block's mode as RS after a datapath reset.
    * - preset-alone
      - ``presetn`` alone at line word 5,580: every word of blocks 1 to 3 bit-exact and in time, reads of ``SCRATCH`` (back at 0) and ``ID`` started in the first cycle after release
      - ``test-top``
@@ -604,6 +616,11 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - 2,000 seeded blocks at 3.76e-3 at a seeded random placement, with ``cgf_rvt`` and the model's default reverting rules: no residual error, output and info-bit flip count equal to the model's, block latency identical on every block. Measured: 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block.
      - ``top-2000`` (outside CI)
      - passing
+
+   * - Above the threshold
+     - The same seeded blocks at 3.9e-3, where the model leaves some blocks with residual errors (49 of 2,000 with reverting on): every word, flag, info-bit flip count and residual bit count of every block equal to the model's, failures included. ``TOP_LONG_BASE`` and ``TOP_LONG_BLOCKS`` run a part of the 2,000.
+     - ``top-2000-above`` (outside CI)
+     - not run on all 2,000 blocks (about 5 CPU seconds a block, so close to 3 CPU hours a run). Blocks 1,990 to 1,999 (``TOP_LONG_BASE=1990 TOP_LONG_BLOCKS=10``): passing, no residual error in either, 37,980 info-bit flips in both, block latency 1,337 on every block.
 
 An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run with ``cgf_rvt`` in the top and reverting on, and took 64 minutes on a loaded machine.
 
