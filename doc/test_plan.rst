@@ -607,7 +607,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - lof
      - FAS errored from frame 1 of block 2 until LOF is declared. Once out of frame, every ``INT_STATUS`` bit is cleared and only LOF enabled. ``irq`` must stay low until LOF, rise within 12 cycles of it with ``STATUS`` showing OOF and LOF and ``INT_STATUS.LOF`` set, and stay low once that bit is written with 1, through the return to frame and the end of LOF. LOF must be declared at the ``CGF_LOF_FRAMES``-th frame word 0 out of frame and cleared at the ``CGF_LOF_FRAMES``-th in frame, counted from the line words. The blocks up to the one after the first good FAS pass raw and flagged, the later ones decode bit-exact, and ``INT_STATUS`` at the end is compared with the event model, which applies the writes of 1.
      - ``test-top-lof`` (``CGF_LOF_FRAMES`` = 24, own build), ``top-lof-full`` (2568, default build, outside CI)
-     - passing. LOF declared after exactly ``CGF_LOF_FRAMES`` frames out of frame and cleared after as many in frame, with 24 (``test-top-lof``) and with the default 2568 (``top-lof-full``, 648 blocks, 323 of them flagged, 20 CPU minutes). ``irq`` rose 2 cycles after LOF in both.
+     - passing, also with the interrupt expectations from the stimulus (``test-top-lof``). LOF declared after exactly ``CGF_LOF_FRAMES`` frames out of frame and cleared after as many in frame, with 24 (``test-top-lof``) and with the default 2568 (``top-lof-full``, 648 blocks, 323 of them flagged, 20 CPU minutes). ``irq`` rose 2 cycles after LOF in both.
    * - power-up-43
      - Power-up from random flop state with seed 43, which once made ``cgf_enc_chk`` (``a_start_is_zero``) fire at the first clock edge. The checkers are enabled by the datapath reset, which ``cgf_csr`` asserts three edges after ``rst_n`` falls, so they see random state until then. No checker may fire, and two blocks must be clean.
      - ``test-top``
@@ -620,7 +620,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - Above the threshold
      - The same seeded blocks at 3.9e-3, where the model leaves some blocks with residual errors (49 of 2,000 with reverting on): every word, flag, info-bit flip count and residual bit count of every block equal to the model's, failures included. ``TOP_LONG_BASE`` and ``TOP_LONG_BLOCKS`` run a part of the 2,000.
      - ``top-2000-above`` (outside CI)
-     - not run on all 2,000 blocks (about 5 CPU seconds a block, so close to 3 CPU hours a run). Blocks 1,990 to 1,999 (``TOP_LONG_BASE=1990 TOP_LONG_BLOCKS=10``): passing, no residual error in either, 37,980 info-bit flips in both, block latency 1,337 on every block.
+     - not run on all 2,000 blocks (about 5 CPU seconds a block, so close to 3 CPU hours a run). Two parts passed. Blocks 26 to 35 (``TOP_LONG_BASE=25 TOP_LONG_BLOCKS=10``) hold pattern 30, the first that the model leaves wrong at 3.9e-3: it came out flagged with 11 residual bits, as in the model, with 38,195 info-bit flips in both. Blocks 1,991 to 2,000 (``TOP_LONG_BASE=1990``) had no residual error and 37,980 flips in both. Block latency 1,337 on every block of both.
 
 An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run with ``cgf_rvt`` in the top and reverting on, and took 64 minutes on a loaded machine.
 
