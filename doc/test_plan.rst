@@ -620,7 +620,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - Above the threshold
      - The same seeded blocks at 3.9e-3, where the model leaves some blocks with residual errors (49 of 2,000 with reverting on): every word, flag, info-bit flip count and residual bit count of every block equal to the model's, failures included. ``TOP_LONG_BASE`` and ``TOP_LONG_BLOCKS`` run a part of the 2,000.
      - ``top-2000-above`` (outside CI)
-     - not run on all 2,000 blocks (about 5 CPU seconds a block, so close to 3 CPU hours a run). Two parts passed. Blocks 26 to 35 (``TOP_LONG_BASE=25 TOP_LONG_BLOCKS=10``) hold pattern 30, the first that the model leaves wrong at 3.9e-3: it came out flagged with 11 residual bits, as in the model, with 38,195 info-bit flips in both. Blocks 1,991 to 2,000 (``TOP_LONG_BASE=1990``) had no residual error and 37,980 flips in both. Block latency 1,337 on every block of both.
+     - not run on all 2,000 blocks (about 5 CPU seconds a block, so close to 3 CPU hours a run). Two parts passed. Seeded patterns 25 to 34 (``TOP_LONG_BASE=25 TOP_LONG_BLOCKS=10``) hold pattern 30, the first that the model leaves wrong at 3.9e-3: it came out flagged with 11 residual bits, as in the model, with 38,195 info-bit flips in both. Patterns 1,990 to 1,999 (``TOP_LONG_BASE=1990``) had no residual error and 37,980 flips in both. Block latency 1,337 on every block of both.
 
 An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run with ``cgf_rvt`` in the top and reverting on, and took 64 minutes on a loaded machine.
 
