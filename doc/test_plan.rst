@@ -543,7 +543,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - uncorr-rs
      - Super-FEC blocks set ``INT_STATUS.UNCORR`` and RS blocks leave it clear (``uncorr-rs``). A dead pattern makes block 1 uncorrectable, so ``INT_STATUS`` read in transmit block 8 must hold UNCORR, and every bit is then cleared. The change to RS at block 33 and errors at 2.0e-3 in blocks 33 and 34 give uncorrectable RS codewords, so at the end RS_UNCORR must be set and UNCORR clear.
      - ``test-top``
-     - failed on its first run, which read ``INT_STATUS`` in transmit block 4, before block 1's UNCORR event was due, and so also cleared the bit too early. The read is now in block 8, not yet run to the end. The end of the first run already showed MODE_TX, MODE_RX and RS_UNCORR set exactly as the model gives.
+     - passing. ``INT_STATUS`` read 0x0008 in block 8 (UNCORR from block 1) and 0x0E00 at the end (MODE_TX, MODE_RX and RS_UNCORR, with 304 uncorrectable RS codewords and UNCORR clear). A first run that read in block 4, before block 1's event was due, failed on the test's own expectation.
    * - rs-miscorrect
      - An RS codeword that the decoder miscorrects, in block 34 after the change to RS (``top_rs_miscorrect.txt``, built by ``make top-cases``). A single information symbol gives a codeword of weight 17, and nine of its parity symbols are put on the line, so the decoder corrects to that codeword with eight wrong symbols. The model must show the miscorrection, and the words, the flags, the RS frame row records at ``cgf_pm`` (corrected ones, zeros and symbols, corrected and uncorrectable codewords), the PM intervals and ``RS_CORR`` and ``RS_UNCORR`` must equal the model's.
      - ``test-top``
