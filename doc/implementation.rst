@@ -661,12 +661,11 @@ pick one. A single matrix with a Horner step in front would save about 6,000 cel
 lengthen the path into the accumulators, so it was not done.
 
 The changed RTL passed ``make test-syn`` and ``make test-buf`` (with ``test-buf-small``), and
-the six mutants of the two units were killed (``scripts/mutants_run.sh buf syn``). The terminal
-tests ``clean-spread``, ``ber-threshold``, ``dead-pattern``, ``lof-mid-block``, ``pm-random``,
-``rs-ber`` and ``offset`` (``make top-run-<name>``) have not been run on this RTL, because the
-build of the terminal testbench did not finish in the time we had on a shared machine. The RS
-corrections and the received parity store are exercised only by those tests, so the changes to
-``cgf_buf_rs`` and ``cgf_buf_par`` are checked by lint and by reasoning alone so far.
+the six mutants of the two units were killed (``scripts/mutants_run.sh buf syn``). On one build
+of the terminal testbench it passed ``clean-spread``, ``ber-threshold`` (11,203 info-bit flips in
+both the design and the model), ``dead-pattern``, ``lof-mid-block``, ``pm-random`` and
+``offset`` (``make top-run-<name>``). ``rs-ber``, the only one of these that exercises the RS
+corrections of ``cgf_buf_rs``, had not finished when this was written.
 
 Not yet run
 -----------
