@@ -664,8 +664,7 @@ The changed RTL passed ``make test-syn`` and ``make test-buf`` (with ``test-buf-
 the six mutants of the two units were killed (``scripts/mutants_run.sh buf syn``). On one build
 of the terminal testbench it passed ``clean-spread``, ``ber-threshold`` (11,203 info-bit flips in
 both the design and the model), ``dead-pattern``, ``lof-mid-block``, ``pm-random`` and
-``offset`` (``make top-run-<name>``). ``rs-ber``, the only one of these that exercises the RS
-corrections of ``cgf_buf_rs``, had not finished when this was written.
+``offset`` and ``rs-ber`` (``make top-run-<name>``).
 
 Not yet run
 -----------
