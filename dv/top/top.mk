@@ -143,7 +143,7 @@ TOP_ARGS_restart := +seed=24 +placement=short +restart_block=2 +restart_words=10
 # checkers see random state until then. Seed 43 once made the encoder checker fire at the first edge.
 # A 4x4 dead pattern on a block with errors at the threshold BER, which only the dead-pattern flag marks
 TOP_TESTS += dead-pattern-mixed
-TOP_ARGS_dead-pattern-mixed := +seed=24 +placement=spread +case=$(TOP_CASES)/top_dead_4x4_mixed.txt \
+TOP_ARGS_dead-pattern-mixed := +seed=25 +placement=spread +case=$(TOP_CASES)/top_dead_4x4_mixed.txt \
 	+case_block=1 +expect_flagged=1
 
 TOP_TESTS += power-up-43
