@@ -43,9 +43,18 @@ set macros [llength [get_cells -hierarchical -quiet -filter "is_memory == 1"]]
 set cells [llength [get_cells -hierarchical -quiet -filter "is_hierarchical == 0"]]
 
 set worst [path_summary [lindex [find_timing_paths -path_delay max -corner WC] 0]]
-set internal [path_summary [lindex [find_timing_paths -path_delay max -corner WC \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]]
 set hold [path_summary [lindex [find_timing_paths -path_delay min -corner BC] 0]]
+report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
+report_checks -path_delay min -corner BC -digits 1
+report_tns -digits 1
+
+# Flop to flop. A -from/-to search over every register is very slow on a large netlist,
+# so the port budgets are moved out of the way instead, and the worst path left starts and
+# ends at a register or macro.
+set_input_delay -clock clk -max -1e6 [all_inputs -no_clocks]
+set_output_delay -clock clk -max -1e6 [all_outputs]
+set internal [path_summary [lindex [find_timing_paths -path_delay max -corner WC] 0]]
+report_checks -path_delay max -corner WC -digits 1
 
 set out [open $report w]
 puts $out "cells $cells"
@@ -57,9 +66,3 @@ foreach {label summary} [list setup $worst reg2reg $internal hold $hold] {
   puts $out "${label}_path $start -> $end, $levels levels, arrival $arrival"
 }
 close $out
-
-report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
-report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -digits 1
-report_checks -path_delay min -corner BC -digits 1
-report_tns -digits 1
