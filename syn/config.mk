@@ -1,11 +1,15 @@
 # ORFS design config shared by every unit and the full terminal build.
-# CGF_ROOT (repository root), CGF_TOP and CGF_FILES come from dv/syn/syn.mk.
+# CGF_ROOT (repository root), CGF_TOP, CGF_FILES and the optional CGF_DEFINES and
+# CGF_BLACKBOXES come from dv/syn/syn.mk.
 export PLATFORM = asap7
 export DESIGN_NAME = $(CGF_TOP)
 export DESIGN_NICKNAME = $(CGF_TOP)
 
 export VERILOG_FILES = $(CGF_FILES)
 export VERILOG_INCLUDE_DIRS = $(CGF_INCDIRS)
+export VERILOG_DEFINES = $(CGF_DEFINES)
+export SYNTH_BLACKBOXES = $(CGF_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(CGF_ROOT)/syn/cut_units.tcl
 export SDC_FILE = $(CGF_ROOT)/syn/cgf.sdc
 
 # Synthesis
@@ -28,6 +32,9 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Per-corner figures for scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(CGF_ROOT)/syn/pnr_corners.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40

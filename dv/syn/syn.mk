@@ -2,17 +2,22 @@
 STA ?= sta
 
 SYNTH_OUT := $(BUILD)/synth
-SYNTH_UNITS := enc txf bch rxa syn itr buf rs
+SYNTH_UNITS := enc txf bch rxa syn itr buf rvt rs pm csr regen_link
 SYNTH_THREADS ?= 2
 SYNTH_MEM_KB ?= 8000000
 SYNTH_TERM_MEM_KB ?= 14000000
 SYNTH_TERM_TIMEOUT ?= 4h
 SYNTH_PNR_MEM_KB ?= 14000000
+PNR_THREADS ?= 3
 
 SYNTH_RAMS := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v \
 	rtl/lib/asap7/cgf_asap7_sp.v rtl/lib/asap7/cgf_asap7_rf.v
-SYNTH_TERM_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_term.f)))
-SYNTH_REGEN_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(filter rtl/%.v,$(shell cat rtl/cgf_regen.f)))
+# Every run reads the whole RTL, and slang elaborates only the top it is given
+SYNTH_FILES = $(SYNTH_RAMS) $(filter-out rtl/lib/cgf_ram_%,$(sort $(filter rtl/%.v,$(shell cat rtl/cgf_term.f rtl/cgf_regen.f))))
+SYNTH_INCDIRS := rtl/include rtl/enc rtl/syn rtl/itr rtl/rs
+
+# Units kept as black boxes when a top is synthesized
+SYNTH_TOP_BLACKBOXES := cgf_enc cgf_txf cgf_rxa cgf_syn cgf_bch cgf_itr cgf_buf cgf_rvt cgf_rs cgf_pm cgf_csr
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
@@ -23,15 +28,16 @@ SYNTH_BC_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,AO_RVT_FF_nldm_211120.lib
 	INVBUF_RVT_FF_nldm_220122.lib.gz OA_RVT_FF_nldm_211120.lib.gz SEQ_RVT_FF_nldm_220123.lib \
 	SIMPLE_RVT_FF_nldm_211120.lib.gz) $(SYNTH_MACRO_LIBS)
 
-# ORFS call: $(1) top, $(2) work folder, $(3) files, $(4) include folders, $(5) target and
-# extras, $(6) memory limit in KB, $(7) command prefix
+# ORFS call: $(1) top, $(2) work folder, $(3) target and extras, $(4) memory limit in KB,
+# $(5) command prefix, $(6) threads. ABC can hang with a long TMPDIR, so it is set to /tmp.
 define orfs_run
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the ORFS flow folder))
 	@mkdir -p $(2)
-	ulimit -v $(6) && $(7) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(2) NUM_CORES=$(SYNTH_THREADS) \
-		CGF_ROOT=$(CURDIR) CGF_TOP=$(1) CGF_FILES="$(addprefix $(CURDIR)/,$(3))" \
-		CGF_INCDIRS="$(addprefix $(CURDIR)/,$(4))" $(5)
+	ulimit -v $(4) && TMPDIR=/tmp $(5) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(2) \
+		NUM_CORES=$(if $(6),$(6),$(SYNTH_THREADS)) CGF_ROOT=$(CURDIR) CGF_TOP=$(1) \
+		CGF_FILES="$(addprefix $(CURDIR)/,$(SYNTH_FILES))" \
+		CGF_INCDIRS="$(addprefix $(CURDIR)/,$(SYNTH_INCDIRS))" $(3)
 endef
 
 # Timing of a netlist: $(1) top, $(2) work folder
@@ -60,26 +66,40 @@ test-asap7-ram: $(SYNTH_OUT)/ramtest/Vtb_asap7_ram
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
+# A unit or any module below it, flat. The -small variants build with CGF_SMALL.
+synth-%-small:
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*-small,CGF_DEFINES="-D CGF_SMALL" synth,$(SYNTH_MEM_KB))
+	$(call sta_run,cgf_$*,$(SYNTH_OUT)/$*-small)
+
 synth-%:
-	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/lib/cgf_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,synth,$(SYNTH_MEM_KB))
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/$*,synth,$(SYNTH_MEM_KB))
 	$(call sta_run,cgf_$*,$(SYNTH_OUT)/$*)
 
 # Timing again on the last netlist, after a change to the SDC or syn/sta.tcl
 sta-%:
-	$(call sta_run,$(if $(filter term regen,$*),cgf_$*_top,cgf_$*),$(SYNTH_OUT)/$*)
+	$(call sta_run,$(if $(filter term regen,$*),cgf_$*_top,cgf_$(firstword $(subst -, ,$*))),$(SYNTH_OUT)/$*)
 
-# The full design keeps its unit hierarchy, so each unit is mapped on its own
+# The scheduler in parts: its own logic here with the state and flip modules as black
+# boxes, and those two through synth-itr_state and synth-itr_flip
+synth-itr-own:
+	$(call orfs_run,cgf_itr,$(SYNTH_OUT)/itr-own,CGF_BLACKBOXES="cgf_itr_state cgf_itr_flip" synth,$(SYNTH_MEM_KB))
+	$(call sta_run,cgf_itr,$(SYNTH_OUT)/itr-own)
+
+# The tops with every unit as a black box, so that the glue in cgf_core, the tops and the
+# loopback path is timed against the unit port budgets
 synth:
-	$(call orfs_run,cgf_term_top,$(SYNTH_OUT)/term,$(SYNTH_TERM_FILES),rtl/include rtl/enc rtl/syn rtl/itr,\
-		SYNTH_HIERARCHICAL=1 synth,$(SYNTH_TERM_MEM_KB),timeout $(SYNTH_TERM_TIMEOUT))
+	$(call orfs_run,cgf_term_top,$(SYNTH_OUT)/term,CGF_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" synth,$(SYNTH_MEM_KB))
 	$(call sta_run,cgf_term_top,$(SYNTH_OUT)/term)
 
-# The regenerator build, the same way
 synth-regen:
-	$(call orfs_run,cgf_regen_top,$(SYNTH_OUT)/regen,$(SYNTH_REGEN_FILES),rtl/include rtl/enc rtl/syn rtl/itr,\
-		SYNTH_HIERARCHICAL=1 synth,$(SYNTH_TERM_MEM_KB),timeout $(SYNTH_TERM_TIMEOUT))
+	$(call orfs_run,cgf_regen_top,$(SYNTH_OUT)/regen,CGF_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" synth,$(SYNTH_MEM_KB))
 	$(call sta_run,cgf_regen_top,$(SYNTH_OUT)/regen)
 
-# Stock flow to a routed block at both corners
+# Stock flow to a routed block at both corners, then the summary of its reports
+pnr-%-small:
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*-small,CGF_DEFINES="-D CGF_SMALL" finish,$(SYNTH_PNR_MEM_KB),,$(PNR_THREADS))
+	$(PYTHON) scripts/pnr_report.py cgf_$* $(SYNTH_OUT)/pnr-$*-small
+
 pnr-%:
-	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,$(SYNTH_RAMS) rtl/lib/cgf_rst_sync.v rtl/lib/cgf_sync.v rtl/scr/cgf_scr_key.v $(wildcard rtl/$*/*.v),rtl/include rtl/$*,finish,$(SYNTH_PNR_MEM_KB))
+	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,finish,$(SYNTH_PNR_MEM_KB),,$(PNR_THREADS))
+	$(PYTHON) scripts/pnr_report.py cgf_$* $(SYNTH_OUT)/pnr-$*
