@@ -9,6 +9,8 @@ SYNTH_TERM_MEM_KB ?= 14000000
 SYNTH_TERM_TIMEOUT ?= 4h
 SYNTH_PNR_MEM_KB ?= 14000000
 PNR_THREADS ?= 3
+# OpenSTA's threads wait by spinning, which slows it down on a loaded machine
+STA_THREADS ?= 1
 
 SYNTH_RAMS := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v \
 	rtl/lib/asap7/cgf_asap7_sp.v rtl/lib/asap7/cgf_asap7_rf.v
@@ -44,7 +46,7 @@ endef
 define sta_run
 	CGF_NETLIST=$(2)/results/asap7/$(1)/base/1_2_yosys.v CGF_TOP=$(1) CGF_SDC=syn/cgf.sdc \
 		CGF_REPORT=$(2)/timing.txt CGF_WC_LIBS="$(SYNTH_WC_LIBS)" CGF_BC_LIBS="$(SYNTH_BC_LIBS)" \
-		$(STA) -no_init -no_splash -threads $(SYNTH_THREADS) -exit syn/sta.tcl > $(2)/sta.log 2>&1 \
+		$(STA) -no_init -no_splash -threads $(STA_THREADS) -exit syn/sta.tcl > $(2)/sta.log 2>&1 \
 		|| (tail -20 $(2)/sta.log; exit 1)
 	@echo "$(1):"; cat $(2)/timing.txt
 endef
