@@ -2,10 +2,10 @@ Implementation
 ==============
 
 Cagayan-FEC is implemented on the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and the
-RVT standard cells. There is one clock, ``clk``, at 320 MHz (3,125 ps). Every unit and the
-full terminal build are run from the same design config (``syn/config.mk``) and the same SDC
-(``syn/cgf.sdc``). The make fragment ``dv/syn/syn.mk`` picks the top and the file list and
-calls ORFS, and ``syn/sta.tcl`` times the netlist with OpenSTA. Builds go under
+RVT standard cells. There is one clock, ``clk``, at 320 MHz (3,125 ps). Every unit and both
+tops are run from the same design config (``syn/config.mk``) and the same SDC
+(``syn/cgf.sdc``). The make fragment ``dv/syn/syn.mk`` picks the top and calls ORFS, and
+``syn/sta.tcl`` times the netlist with OpenSTA. Builds go under
 ``build/synth``, and nothing from there is committed.
 
 Flow
@@ -25,27 +25,34 @@ and routing.
    * - Target
      - What it runs
    * - ``make synth-<unit>``
-     - Flat synthesis and timing of ``cgf_<unit>`` from ``rtl/<unit>/*.v`` (``enc``, ``txf``,
-       ``bch``, ``rxa``, ``syn``, ``itr``, ``buf``). The summary line and
-       ``build/synth/<unit>/timing.txt`` give the figures in the results table.
+     - Flat synthesis and timing of ``cgf_<unit>``. Every run reads the whole RTL and slang
+       elaborates only the named module, so ``<unit>`` can be any module below a unit as
+       well (``synth-regen_link``, ``synth-itr_state``). The summary and
+       ``build/synth/<unit>/timing.txt`` give the figures in the results tables.
+   * - ``make synth-<unit>-small``
+     - The same at the reduced size (```define CGF_SMALL``).
    * - ``make synth-units``
-     - All of the above, one after the other.
+     - The units one after the other.
+   * - ``make synth-itr-own``
+     - The scheduler ``cgf_itr`` with ``cgf_itr_state`` and ``cgf_itr_flip`` as black
+       boxes.
+   * - ``make synth``, ``make synth-regen``
+     - The terminal and regenerator tops with every unit as a black box (see below).
    * - ``make sta-<unit>``
-     - Timing again on the last netlist of a unit (``sta-term`` for the full build), after a
-       change to the SDC or to ``syn/sta.tcl``.
-   * - ``make synth``
-     - The terminal build ``cgf_term_top`` from ``rtl/cgf_term.f``, synthesized
-       hierarchically, then timed.
-   * - ``make pnr-<unit>``
-     - The stock ORFS flow to a routed block (``finish``) for one unit.
+     - Timing again on the last netlist of a run (``sta-term`` and ``sta-regen`` for the
+       tops), after a change to the SDC or to ``syn/sta.tcl``.
+   * - ``make pnr-<unit>``, ``make pnr-<unit>-small``
+     - The stock ORFS flow to a routed block (``finish``) for one module, then
+       ``scripts/pnr_report.py`` on its reports.
    * - ``make test-asap7-ram``
      - The RAM wrappers for ASAP7 with the macro models against a reference array. This one
        is part of ``make test``.
 
-``FLOW_HOME`` must point at the ORFS ``flow`` folder. Each run uses two threads
-(``SYNTH_THREADS``) and at most 8 GB of virtual memory (``SYNTH_MEM_KB``), because the
-machines are shared. The full build and the layout runs get 14 GB, and the full build is
-stopped after four hours (``SYNTH_TERM_TIMEOUT``).
+``FLOW_HOME`` must point at the ORFS ``flow`` folder. A synthesis run uses two threads
+(``SYNTH_THREADS``) and at most 8 GB of virtual memory (``SYNTH_MEM_KB``), and a layout run
+three threads (``PNR_THREADS``) and 14 GB (``SYNTH_PNR_MEM_KB``), because the machines are
+shared. ``TMPDIR`` is set to ``/tmp`` for every run, because ABC can hang on a long
+temporary path.
 
 Config
 ------
@@ -79,6 +86,15 @@ Config
        leave little room between them.
    * - ``GDS_ALLOW_EMPTY = fake.*``
      - The fake macros have no layout.
+   * - ``VERILOG_DEFINES``
+     - ``-D CGF_SMALL`` for the reduced builds, empty otherwise.
+   * - ``SYNTH_BLACKBOXES``, ``SYNTH_CANONICALIZE_TCL``
+     - The units that a top run keeps as black boxes, and ``syn/cut_units.tcl``, which cuts
+       them out after elaboration (see below).
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_corners.tcl``, which writes setup, hold and power of the routed block for
+       each corner into ``6_corners.rpt``. The final report of ORFS gives the worst slack
+       over both corners together.
    * - ``SYNTH_MEMORY_MAX_BITS = 32768``
      - Synthesis stops if a larger array reaches Yosys as a memory. Yosys also counts
        constant tables as memories (the frame plan in ``cgf_txf`` is 256 x 30 and the
@@ -302,6 +318,80 @@ matrices worked out at elaboration, so a key bit is the XOR of at most 14 state 
 state bit of at most 12. Frame word 0 gets a constant key and end state. Each unit keeps its own
 state flop and pipeline stage around the module. The ``cgf_txf`` and ``cgf_rxa`` rows above were
 measured while each unit still had its own copy of this logic, and they have not been run again.
+
+Tops
+----
+
+The whole flat design comes to about 4.5 million cells, and it is not synthesized on these
+machines. A Yosys run of ``cgf_itr`` alone, at about 1.5 million cells, needs over 4 GB and
+was stopped by the out-of-memory killer while other builds shared the machine. ``make synth``
+and ``make synth-regen`` therefore synthesize the terminal and regenerator tops with every
+unit kept as a black box (``SYNTH_BLACKBOXES``): ``cgf_enc``, ``cgf_txf``, ``cgf_rxa``,
+``cgf_syn``, ``cgf_bch``, ``cgf_itr``, ``cgf_buf``, ``cgf_rvt``, ``cgf_rs``, ``cgf_pm`` and
+``cgf_csr``. What is left is the glue in ``cgf_core`` and the tops, the loopback path
+(``cgf_csr_loop``) and, in the regenerator, ``cgf_regen_link``.
+
+Right after elaboration ``syn/cut_units.tcl`` flattens the top and turns every pin of a black
+box into a port of the top (Yosys ``expose -evert``). A unit output becomes an input port
+and a unit input an output port, so the ports of the top and the cut-out units all get the
+budgets of ``syn/cgf.sdc`` (625 ps at most, 50 ps and 0 ps at least), the same budgets that
+the units are timed against. A path through glue from one unit to the next is covered only
+as far as both ends keep within 625 ps of their pins. Clock pins of the units are not made
+ports, because the clock would then be timed as data on its way out.
+
+Layout
+------
+
+``make pnr-<unit>`` runs the stock ORFS flow to a routed block (``finish``) from
+``syn/config.mk`` and ``syn/cgf.sdc``, with 40% core utilization and a placement density of
+0.6. Timing repair works on both corners together, and every port keeps its separate
+minimum and maximum delays. The reset trees are buffered here, so the recovery
+and removal checks that ``syn/sta.tcl`` leaves out before placement are part of the layout
+figures. After the final report ``syn/pnr_corners.tcl`` writes the worst slack, total
+negative slack and worst path of setup and hold at each corner, and the power, and
+``scripts/pnr_report.py`` collects these with the core area, the utilization and the
+router's DRC count into ``build/synth/pnr-<unit>/pnr_summary.txt``. The script fails when a
+report or a section is missing, and also when the block misses setup or hold at either
+corner or has a DRC violation. Power is the vectorless estimate of OpenSTA at its default
+activity.
+
+A layout run is one at a time on these machines. On 8 free cores about 5,000 cells take 3 to
+15 minutes and 20,000 cells 8 to 40 minutes, and 60,000 cells take 18 GB. A unit of several
+hundred thousand cells does not route here. The units are laid out smallest first:
+``cgf_csr``, ``cgf_pm``, one solver lane (``pnr-bch_solver``), ``pnr-rs_kes``,
+``pnr-rs_chien``, ``pnr-regen_link``, ``cgf_txf``, ``cgf_rxa``, and then the reduced builds
+of ``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` (``pnr-itr-small`` and so on).
+
+.. list-table:: Units that are not laid out at full size
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Cells
+     - Reason
+   * - ``cgf_enc``
+     - 443,580
+     - Several hundred thousand cells
+   * - ``cgf_syn``
+     - 477,956
+     - Several hundred thousand cells
+   * - ``cgf_bch``
+     - 327,695
+     - Sixteen equal solver lanes. One lane is laid out instead.
+   * - ``cgf_rs``
+     - 391,134
+     - Several hundred thousand cells. Its key equation solver and Chien search are laid
+       out on their own.
+   * - ``cgf_itr``
+     - 1,471,629
+     - Does not fit in memory even for synthesis (see the scheduler area section)
+   * - ``cgf_rvt``
+     - 241,052
+     - Several hundred thousand cells. The reduced build is the layout candidate.
+   * - ``cgf_buf``
+     - 913,995
+     - Several hundred thousand cells and 427 macros. The reduced build is the layout
+       candidate.
 
 Reduced build
 -------------
