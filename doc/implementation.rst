@@ -362,6 +362,47 @@ hundred thousand cells does not route here. The units are laid out smallest firs
 ``pnr-rs_chien``, ``pnr-regen_link``, ``cgf_txf``, ``cgf_rxa``, and then the reduced builds
 of ``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` (``pnr-itr-small`` and so on).
 
+So far only ``cgf_csr`` has been through the flow, and only as far as global routing. Its
+detailed routing was stopped after about 40 minutes at 30% of the first pass, because the
+machine was shared with several other builds and was short of memory. No block has yet come
+out of the router, so there is no DRC count, no routed timing and no output of
+``scripts/pnr_report.py`` yet. The figures below are from the ORFS metrics of each stage
+(``logs/asap7/cgf_csr/base/*.json``) of ``make pnr-csr``. Slack there is the worst over both
+corners, with wires estimated from placement and then from global routing.
+
+.. list-table:: ``cgf_csr`` through the layout stages (``make pnr-csr``)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Stage
+     - Instances
+     - Utilization
+     - Setup WNS (ps)
+     - Hold WNS (ps)
+   * - Placement with repair
+     - 10,103
+     - 45.2%
+     - +943
+     - +32
+   * - Clock tree
+     - 10,505
+     - 47.5%
+     - +939
+     - +0.01
+   * - Global routing with repair
+     - 10,505
+     - 47.5%
+     - +879
+     - +10
+
+The core is 2,615 um2. The both-resets path that failed by 698 ps before placement
+(``csr_both_rst_n``) is buffered by the placement repair and no longer limits the unit.
+After global routing the worst setup path is the APB read from ``paddr`` to ``prdata``, a
+port-to-port path, and the worst hold path is ``pwdata`` into the error injection mask
+(``csr_inj_mask_q``). Setup and hold have no negative slack at any of these stages, and
+repair after global routing found nothing to fix. Hold after the clock tree is only just met (+0.01 ps), so the
+routed figure has to be checked before the unit can be called closed.
+
 .. list-table:: Units that are not laid out at full size
    :header-rows: 1
    :widths: 20 20 60
@@ -515,7 +556,12 @@ did not change, so the whole reduction of the state module is in the last group.
 the RTL before the two reductions below, in 89 minutes at a peak of 6.2 GB. It mapped to
 1,471,629 ASAP7 cells: 725,749 in ``cgf_itr_state``, 575,978 in ``cgf_itr_flip`` and 169,902
 in the scheduler's own logic. Its static timing had not finished when these figures were
-written, so there is no slack for ``cgf_itr``, and the reduced RTL has not been mapped.
+written, so there is no slack for ``cgf_itr``. A flat ``make synth-itr`` of the reduced RTL was
+started later and stopped by the out-of-memory killer after 42 minutes, in ABC, at 4.2 GB,
+while other builds shared the machine. The scheduler is therefore timed in parts:
+``make synth-itr-own`` maps its own logic with ``cgf_itr_state`` and ``cgf_itr_flip`` as black
+boxes, whose pins get the port budgets as in the tops, and ``make synth-itr_state`` and
+``make synth-itr_flip`` map the two modules on their own.
 
 Two parts were reduced. Neither changes the schedule, the latency or a port, and the outputs
 are bit-exact.
