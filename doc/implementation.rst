@@ -634,7 +634,13 @@ is part of ``make test-itr``.
 Not yet run
 -----------
 
-``make synth-itr`` finished only in its hierarchical form and only before the reductions
-(figures in the scheduler area section), and its static timing is not in. The full build (``make synth``) and the regenerator
-(``make synth-regen``) have not been run, so there is no figure for them here. No layout run
-(``make pnr-<unit>``) and no gate-level simulation with the macro models have been done.
+No unit has been routed to the end, so no unit has a DRC count or routed setup and hold
+figures, and ``scripts/pnr_report.py`` has not yet read a complete set of reports. After
+``cgf_csr``, the layout runs of ``cgf_pm``, ``cgf_bch_solver``, ``cgf_rs_kes``,
+``cgf_rs_chien``, ``cgf_regen_link``, ``cgf_txf``, ``cgf_rxa`` and the reduced builds of
+``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` are still to run. ``cgf_itr`` has no slack figure,
+and the parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run. The
+hold checks that sat at 0 ps or less before placement (the parity ring read address in
+``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the record write data in
+``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here,
+and the reduced builds of the other two have not been run yet. No gate-level simulation with the macro models has been done.
