@@ -339,6 +339,13 @@ the units are timed against. A path through glue from one unit to the next is co
 as far as both ends keep within 625 ps of their pins. Clock pins of the units are not made
 ports, because the clock would then be timed as data on its way out.
 
+``make synth`` maps the terminal top to 119,046 cells, with 1,059 flops and 36
+fakeregfile_128x64 macros (the loopback store). Of these cells 108,952 are BUFx2 cells that
+Yosys puts on the wires that run straight from one unit to the next, because each such wire
+now joins an input port to an output port. That leaves about 10,000 cells of real glue. The
+netlist has 215,632 port bits, and its static timing had not finished after 40 minutes on the
+shared machine, so there is no slack for the tops yet. ``make synth-regen`` has not been run.
+
 Layout
 ------
 
