@@ -257,13 +257,13 @@ with ``make synth-<unit>``.
      - 35
      - +1,322 (35 levels)
    * - ``cgf_pm``
-     - 21,462
-     - 3,134
+     - 30,892
+     - 5,118
      - 0
-     - +1,317
-     - ``rs_pm_ones`` to the interval bit count ``pm_close_bits_q``
-     - 22
-     - +1,833 (22 levels)
+     - +1,179
+     - The SD threshold ``csr_pm_sd_thr`` to the SD block count ``pm_sd_blk_b``
+     - 26
+     - +1,685 (29 levels)
    * - ``cgf_csr``
      - 7,463
      - 1,373
@@ -273,8 +273,11 @@ with ``make synth-<unit>``.
      - 1
      - +2,568 (11 levels)
 
-The ``cgf_rvt``, ``cgf_rs`` and ``cgf_pm`` rows were measured before the RS counting moved into
-``cgf_pm`` (``cgf_pm_rs``) and before ``cgf_buf_rs`` gained its count store, so they do not cover
+The ``cgf_pm`` row is from the current RTL, with the RS counting of ``cgf_pm_rs``. Its worst
+flop-to-flop path runs from ``pm_blk_valid_q`` to the interval bit count ``pm_close_bits_q``,
+and its tightest hold check at the fast corner is +30.8 ps (``pm_done_s`` into
+``pm_blk_valid_q``). The ``cgf_rvt`` and ``cgf_rs`` rows were measured before the RS counting
+moved into ``cgf_pm`` and before ``cgf_buf_rs`` gained its count store, so they do not cover
 those changes. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
 both-resets net, which leaves the unit through ``csr_both_rst_n`` and drives the reset pins of
 every mode flop. With no buffering before placement the flop sees that whole load, and the
