@@ -176,8 +176,9 @@ Results
 The figures below are from the synthesized netlist before placement, with ideal clocks and
 no wire load. Cells count every leaf instance including macros. Levels count the cells on
 the path after the launching flop or input port. The worst path of every unit so far starts
-at an input port, so the worst path between flops is given as well. Each row was measured
-with ``make synth-<unit>``.
+at an input port, so the worst path between flops is given as well. ``syn/sta.tcl`` finds it
+by moving the port budgets far out of the way and timing again, so it may also start or end
+at a macro. Each row was measured with ``make synth-<unit>``.
 
 .. list-table:: Unit results at 3,125 ps, setup at the slow corner
    :header-rows: 1
