@@ -436,7 +436,8 @@ routed figure has to be checked before the unit can be called closed.
        out on their own.
    * - ``cgf_itr``
      - 1,471,629
-     - Does not fit in memory even for synthesis (see the scheduler area section)
+     - About 1.5 million cells, and synthesis alone needs 4 to 6 GB (see the scheduler
+       area section). The reduced build is the layout candidate.
    * - ``cgf_rvt``
      - 241,052
      - Several hundred thousand cells. The reduced build is the layout candidate.
