@@ -201,13 +201,13 @@ at a macro. Each row was measured with ``make synth-<unit>``.
      - 11
      - +2,052 (20 levels)
    * - ``cgf_txf``
-     - 30,823
-     - 5,961
+     - 33,809
+     - 5,986
      - 0
-     - +1,736
-     - ``tx_line_req`` to ``s_axis_tready``
-     - 4
-     - +2,177 (15 levels)
+     - +1,333
+     - ``s_axis_tuser`` to ``s_axis_tready``
+     - 12
+     - +2,081 (17 levels)
    * - ``cgf_rxa``
      - 53,188
      - 6,070
@@ -320,8 +320,11 @@ combinational module, ``cgf_scr_key`` in ``rtl/scr``. From the 16-bit state at t
 line word it gives the 512 key bits of the word and the state at the next word. Both come from
 matrices worked out at elaboration, so a key bit is the XOR of at most 14 state bits and a next
 state bit of at most 12. Frame word 0 gets a constant key and end state. Each unit keeps its own
-state flop and pipeline stage around the module. The ``cgf_txf`` and ``cgf_rxa`` rows above were
-measured while each unit still had its own copy of this logic, and they have not been run again.
+state flop and pipeline stage around the module. The ``cgf_txf`` row is from the current RTL
+with the shared module. Its worst flop-to-flop path is the carry of the injected error count
+``sts_inj_count`` in ``cgf_txf_inj``, and its tightest hold check at the fast corner is
++30.8 ps (``inj_valid_s5`` into ``txf_valid_out_q``). The ``cgf_rxa`` row was measured while
+the unit still had its own copy of the keystream logic.
 
 Tops
 ----
