@@ -273,6 +273,20 @@ at a macro. Each row was measured with ``make synth-<unit>``.
      - ``u_both_sync`` output flop to the port ``csr_both_rst_n``
      - 1
      - +2,568 (11 levels)
+   * - ``cgf_regen_link``
+     - 3,735
+     - 1,488
+     - 1
+     - +2,183
+     - ``core_info_index`` to the frame tag queue ``rgn_tag_q``
+     - 8
+     - +2,671 (6 levels)
+
+The ``cgf_regen_link`` row (``make synth-regen_link``) is from the current RTL. Its pace ring
+is one fakeregfile_128x64, and its tightest hold check at the fast corner is exactly 0 ps:
+``core_rx_valid`` goes straight from the port to ``wdata_in`` of the macro, so the 50 ps
+minimum input delay just covers the 50 ps macro hold time. This is the same path as
+``rxa_first`` into the pace ring of ``cgf_buf``, and hold repair in layout has to cover it.
 
 The ``cgf_pm`` row is from the current RTL, with the RS counting of ``cgf_pm_rs``. Its worst
 flop-to-flop path runs from ``pm_blk_valid_q`` to the interval bit count ``pm_close_bits_q``,
