@@ -364,7 +364,7 @@ ports, because the clock would then be timed as data on its way out.
 fakeregfile_128x64 macros (the loopback store). Of these cells 108,952 are BUFx2 cells that
 Yosys puts on the wires that run straight from one unit to the next, because each such wire
 now joins an input port to an output port. That leaves about 10,000 cells of real glue. The
-netlist has 215,632 port bits, and its static timing had not finished after 40 minutes on the
+netlist has 215,632 port bits, and its static timing had not finished after an hour on the
 shared machine, so there is no slack for the tops yet. ``make synth-regen`` has not been run.
 
 Layout
@@ -667,8 +667,11 @@ No unit has been routed to the end, so no unit has a DRC count or routed setup a
 figures, and ``scripts/pnr_report.py`` has not yet read a complete set of reports. After
 ``cgf_csr``, the layout runs of ``cgf_pm``, ``cgf_bch_solver``, ``cgf_rs_kes``,
 ``cgf_rs_chien``, ``cgf_regen_link``, ``cgf_txf``, ``cgf_rxa`` and the reduced builds of
-``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` are still to run. ``cgf_itr`` has no slack figure,
-and the parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run. The
+``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` are still to run. ``cgf_itr`` has no slack figure.
+``make synth-itr-own`` was still in ABC after an hour on the shared machine and was stopped,
+and the parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
+``make synth-rvt`` and ``make synth-rs`` have not been run on the current RTL, and neither
+has ``make synth-regen``. The
 hold checks that sat at 0 ps or less before placement (the parity ring read address in
 ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the record write data in
 ``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here,
