@@ -209,13 +209,13 @@ at a macro. Each row was measured with ``make synth-<unit>``.
      - 12
      - +2,081 (17 levels)
    * - ``cgf_rxa``
-     - 53,188
-     - 6,070
+     - 54,867
+     - 6,154
      - 0
-     - +1,854
-     - FAS shift ``rxa_shift_s3`` to the info word index ``rxa_info_index`` in the unpacker
-     - 25
-     - +1,854 (25 levels)
+     - +1,843
+     - The info word index ``rxa_info_index`` to the port ``rxa_info_bypass``
+     - 14
+     - +1,935 (24 levels)
    * - ``cgf_syn``
      - 477,956
      - 70,426
@@ -337,8 +337,9 @@ state bit of at most 12. Frame word 0 gets a constant key and end state. Each un
 state flop and pipeline stage around the module. The ``cgf_txf`` row is from the current RTL
 with the shared module. Its worst flop-to-flop path is the carry of the injected error count
 ``sts_inj_count`` in ``cgf_txf_inj``, and its tightest hold check at the fast corner is
-+30.8 ps (``inj_valid_s5`` into ``txf_valid_out_q``). The ``cgf_rxa`` row was measured while
-the unit still had its own copy of the keystream logic.
++30.8 ps (``inj_valid_s5`` into ``txf_valid_out_q``). The ``cgf_rxa`` row is from the current
+RTL as well. Its worst flop-to-flop path is still the FAS shift ``rxa_shift_s3`` into the info
+word index of the unpacker, and its tightest hold check is +30.8 ps.
 
 Tops
 ----
