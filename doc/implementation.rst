@@ -669,8 +669,11 @@ figures, and ``scripts/pnr_report.py`` has not yet read a complete set of report
 ``cgf_csr``, the layout runs of ``cgf_pm``, ``cgf_bch_solver``, ``cgf_rs_kes``,
 ``cgf_rs_chien``, ``cgf_regen_link``, ``cgf_txf``, ``cgf_rxa`` and the reduced builds of
 ``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` are still to run. ``cgf_itr`` has no slack figure.
-``make synth-itr-own`` was still in ABC after an hour on the shared machine and was stopped,
-and the parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
+``make synth-itr-own`` mapped the scheduler's own logic in 78 minutes on the shared machine,
+to 279,612 cells with 10,132 flops. Of these 132,119 are BUFx2 cells on wires that run
+straight between the pins of the two black boxes, which leaves about 147,000 cells of logic.
+Its static timing, on a netlist of 221,936 port bits, did not finish in the time left. The
+parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
 ``make synth-rvt`` and ``make synth-rs`` have not been run on the current RTL, and neither
 has ``make synth-regen``. The
 hold checks that sat at 0 ps or less before placement (the parity ring read address in
