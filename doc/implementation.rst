@@ -2,10 +2,10 @@ Implementation
 ==============
 
 Cagayan-FEC is implemented on the ASAP7 PDK with the OpenROAD flow scripts (ORFS) and the
-RVT standard cells. There is one clock, ``clk``, at 320 MHz (3,125 ps). Every unit and the
-full terminal build are run from the same design config (``syn/config.mk``) and the same SDC
-(``syn/cgf.sdc``). The make fragment ``dv/syn/syn.mk`` picks the top and the file list and
-calls ORFS, and ``syn/sta.tcl`` times the netlist with OpenSTA. Builds go under
+RVT standard cells. There is one clock, ``clk``, at 320 MHz (3,125 ps). Every unit and both
+tops are run from the same design config (``syn/config.mk``) and the same SDC
+(``syn/cgf.sdc``). The make fragment ``dv/syn/syn.mk`` picks the top and calls ORFS, and
+``syn/sta.tcl`` times the netlist with OpenSTA. Builds go under
 ``build/synth``, and nothing from there is committed.
 
 Flow
@@ -25,27 +25,34 @@ and routing.
    * - Target
      - What it runs
    * - ``make synth-<unit>``
-     - Flat synthesis and timing of ``cgf_<unit>`` from ``rtl/<unit>/*.v`` (``enc``, ``txf``,
-       ``bch``, ``rxa``, ``syn``, ``itr``, ``buf``). The summary line and
-       ``build/synth/<unit>/timing.txt`` give the figures in the results table.
+     - Flat synthesis and timing of ``cgf_<unit>``. Every run reads the whole RTL and slang
+       elaborates only the named module, so ``<unit>`` can be any module below a unit as
+       well (``synth-regen_link``, ``synth-itr_state``). The summary and
+       ``build/synth/<unit>/timing.txt`` give the figures in the results tables.
+   * - ``make synth-<unit>-small``
+     - The same at the reduced size (```define CGF_SMALL``).
    * - ``make synth-units``
-     - All of the above, one after the other.
+     - The units one after the other.
+   * - ``make synth-itr-own``
+     - The scheduler ``cgf_itr`` with ``cgf_itr_state`` and ``cgf_itr_flip`` as black
+       boxes.
+   * - ``make synth``, ``make synth-regen``
+     - The terminal and regenerator tops with every unit as a black box (see below).
    * - ``make sta-<unit>``
-     - Timing again on the last netlist of a unit (``sta-term`` for the full build), after a
-       change to the SDC or to ``syn/sta.tcl``.
-   * - ``make synth``
-     - The terminal build ``cgf_term_top`` from ``rtl/cgf_term.f``, synthesized
-       hierarchically, then timed.
-   * - ``make pnr-<unit>``
-     - The stock ORFS flow to a routed block (``finish``) for one unit.
+     - Timing again on the last netlist of a run (``sta-term`` and ``sta-regen`` for the
+       tops), after a change to the SDC or to ``syn/sta.tcl``.
+   * - ``make pnr-<unit>``, ``make pnr-<unit>-small``
+     - The stock ORFS flow to a routed block (``finish``) for one module, then
+       ``scripts/pnr_report.py`` on its reports.
    * - ``make test-asap7-ram``
      - The RAM wrappers for ASAP7 with the macro models against a reference array. This one
        is part of ``make test``.
 
-``FLOW_HOME`` must point at the ORFS ``flow`` folder. Each run uses two threads
-(``SYNTH_THREADS``) and at most 8 GB of virtual memory (``SYNTH_MEM_KB``), because the
-machines are shared. The full build and the layout runs get 14 GB, and the full build is
-stopped after four hours (``SYNTH_TERM_TIMEOUT``).
+``FLOW_HOME`` must point at the ORFS ``flow`` folder. A synthesis run uses two threads
+(``SYNTH_THREADS``) and at most 8 GB of virtual memory (``SYNTH_MEM_KB``), and a layout run
+three threads (``PNR_THREADS``) and 14 GB (``SYNTH_PNR_MEM_KB``), because the machines are
+shared. ``TMPDIR`` is set to ``/tmp`` for every run, because ABC can hang on a long
+temporary path.
 
 Config
 ------
@@ -79,6 +86,15 @@ Config
        leave little room between them.
    * - ``GDS_ALLOW_EMPTY = fake.*``
      - The fake macros have no layout.
+   * - ``VERILOG_DEFINES``
+     - ``-D CGF_SMALL`` for the reduced builds, empty otherwise.
+   * - ``SYNTH_BLACKBOXES``, ``SYNTH_CANONICALIZE_TCL``
+     - The units that a top run keeps as black boxes, and ``syn/cut_units.tcl``, which cuts
+       them out after elaboration (see below).
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_corners.tcl``, which writes setup, hold and power of the routed block for
+       each corner into ``6_corners.rpt``. The final report of ORFS gives the worst slack
+       over both corners together.
    * - ``SYNTH_MEMORY_MAX_BITS = 32768``
      - Synthesis stops if a larger array reaches Yosys as a memory. Yosys also counts
        constant tables as memories (the frame plan in ``cgf_txf`` is 256 x 30 and the
@@ -160,8 +176,9 @@ Results
 The figures below are from the synthesized netlist before placement, with ideal clocks and
 no wire load. Cells count every leaf instance including macros. Levels count the cells on
 the path after the launching flop or input port. The worst path of every unit so far starts
-at an input port, so the worst path between flops is given as well. Each row was measured
-with ``make synth-<unit>``.
+at an input port, so the worst path between flops is given as well. ``syn/sta.tcl`` finds it
+by moving the port budgets far out of the way and timing again, so it may also start or end
+at a macro. Each row was measured with ``make synth-<unit>``.
 
 .. list-table:: Unit results at 3,125 ps, setup at the slow corner
    :header-rows: 1
@@ -184,21 +201,21 @@ with ``make synth-<unit>``.
      - 11
      - +2,052 (20 levels)
    * - ``cgf_txf``
-     - 30,823
-     - 5,961
+     - 33,809
+     - 5,986
      - 0
-     - +1,736
-     - ``tx_line_req`` to ``s_axis_tready``
-     - 4
-     - +2,177 (15 levels)
+     - +1,333
+     - ``s_axis_tuser`` to ``s_axis_tready``
+     - 12
+     - +2,081 (17 levels)
    * - ``cgf_rxa``
-     - 53,188
-     - 6,070
+     - 54,867
+     - 6,154
      - 0
-     - +1,854
-     - FAS shift ``rxa_shift_s3`` to the info word index ``rxa_info_index`` in the unpacker
-     - 25
-     - +1,854 (25 levels)
+     - +1,843
+     - The info word index ``rxa_info_index`` to the port ``rxa_info_bypass``
+     - 14
+     - +1,935 (24 levels)
    * - ``cgf_syn``
      - 477,956
      - 70,426
@@ -241,13 +258,13 @@ with ``make synth-<unit>``.
      - 35
      - +1,322 (35 levels)
    * - ``cgf_pm``
-     - 21,462
-     - 3,134
+     - 30,892
+     - 5,118
      - 0
-     - +1,317
-     - ``rs_pm_ones`` to the interval bit count ``pm_close_bits_q``
-     - 22
-     - +1,833 (22 levels)
+     - +1,179
+     - The SD threshold ``csr_pm_sd_thr`` to the SD block count ``pm_sd_blk_b``
+     - 26
+     - +1,685 (29 levels)
    * - ``cgf_csr``
      - 7,463
      - 1,373
@@ -256,9 +273,26 @@ with ``make synth-<unit>``.
      - ``u_both_sync`` output flop to the port ``csr_both_rst_n``
      - 1
      - +2,568 (11 levels)
+   * - ``cgf_regen_link``
+     - 3,735
+     - 1,488
+     - 1
+     - +2,183
+     - ``core_info_index`` to the frame tag queue ``rgn_tag_q``
+     - 8
+     - +2,671 (6 levels)
 
-The ``cgf_rvt``, ``cgf_rs`` and ``cgf_pm`` rows were measured before the RS counting moved into
-``cgf_pm`` (``cgf_pm_rs``) and before ``cgf_buf_rs`` gained its count store, so they do not cover
+The ``cgf_regen_link`` row (``make synth-regen_link``) is from the current RTL. Its pace ring
+is one fakeregfile_128x64, and its tightest hold check at the fast corner is exactly 0 ps:
+``core_rx_valid`` goes straight from the port to ``wdata_in`` of the macro, so the 50 ps
+minimum input delay just covers the 50 ps macro hold time. This is the same path as
+``rxa_first`` into the pace ring of ``cgf_buf``, and hold repair in layout has to cover it.
+
+The ``cgf_pm`` row is from the current RTL, with the RS counting of ``cgf_pm_rs``. Its worst
+flop-to-flop path runs from ``pm_blk_valid_q`` to the interval bit count ``pm_close_bits_q``,
+and its tightest hold check at the fast corner is +30.8 ps (``pm_done_s`` into
+``pm_blk_valid_q``). The ``cgf_rvt`` and ``cgf_rs`` rows were measured before the RS counting
+moved into ``cgf_pm`` and before ``cgf_buf_rs`` gained its count store, so they do not cover
 those changes. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
 both-resets net, which leaves the unit through ``csr_both_rst_n`` and drives the reset pins of
 every mode flop. With no buffering before placement the flop sees that whole load, and the
@@ -300,8 +334,135 @@ combinational module, ``cgf_scr_key`` in ``rtl/scr``. From the 16-bit state at t
 line word it gives the 512 key bits of the word and the state at the next word. Both come from
 matrices worked out at elaboration, so a key bit is the XOR of at most 14 state bits and a next
 state bit of at most 12. Frame word 0 gets a constant key and end state. Each unit keeps its own
-state flop and pipeline stage around the module. The ``cgf_txf`` and ``cgf_rxa`` rows above were
-measured while each unit still had its own copy of this logic, and they have not been run again.
+state flop and pipeline stage around the module. The ``cgf_txf`` row is from the current RTL
+with the shared module. Its worst flop-to-flop path is the carry of the injected error count
+``sts_inj_count`` in ``cgf_txf_inj``, and its tightest hold check at the fast corner is
++30.8 ps (``inj_valid_s5`` into ``txf_valid_out_q``). The ``cgf_rxa`` row is from the current
+RTL as well. Its worst flop-to-flop path is still the FAS shift ``rxa_shift_s3`` into the info
+word index of the unpacker, and its tightest hold check is +30.8 ps.
+
+Tops
+----
+
+The whole flat design comes to about 4.5 million cells, and it is not synthesized on these
+machines. A Yosys run of ``cgf_itr`` alone, at about 1.5 million cells, needs over 4 GB and
+was stopped by the out-of-memory killer while other builds shared the machine. ``make synth``
+and ``make synth-regen`` therefore synthesize the terminal and regenerator tops with every
+unit kept as a black box (``SYNTH_BLACKBOXES``): ``cgf_enc``, ``cgf_txf``, ``cgf_rxa``,
+``cgf_syn``, ``cgf_bch``, ``cgf_itr``, ``cgf_buf``, ``cgf_rvt``, ``cgf_rs``, ``cgf_pm`` and
+``cgf_csr``. What is left is the glue in ``cgf_core`` and the tops, the loopback path
+(``cgf_csr_loop``) and, in the regenerator, ``cgf_regen_link``.
+
+Right after elaboration ``syn/cut_units.tcl`` flattens the top and turns every pin of a black
+box into a port of the top (Yosys ``expose -evert``). A unit output becomes an input port
+and a unit input an output port, so the ports of the top and the cut-out units all get the
+budgets of ``syn/cgf.sdc`` (625 ps at most, 50 ps and 0 ps at least), the same budgets that
+the units are timed against. A path through glue from one unit to the next is covered only
+as far as both ends keep within 625 ps of their pins. Clock pins of the units are not made
+ports, because the clock would then be timed as data on its way out.
+
+``make synth`` maps the terminal top to 119,046 cells, with 1,059 flops and 36
+fakeregfile_128x64 macros (the loopback store). Of these cells 108,952 are BUFx2 cells that
+Yosys puts on the wires that run straight from one unit to the next, because each such wire
+now joins an input port to an output port. That leaves about 10,000 cells of real glue. The
+netlist has 215,632 port bits, and its static timing had not finished after an hour on the
+shared machine, so there is no slack for the tops yet. ``make synth-regen`` has not been run.
+
+Layout
+------
+
+``make pnr-<unit>`` runs the stock ORFS flow to a routed block (``finish``) from
+``syn/config.mk`` and ``syn/cgf.sdc``, with 40% core utilization and a placement density of
+0.6. Timing repair works on both corners together, and every port keeps its separate
+minimum and maximum delays. The reset trees are buffered here, so the recovery
+and removal checks that ``syn/sta.tcl`` leaves out before placement are part of the layout
+figures. After the final report ``syn/pnr_corners.tcl`` writes the worst slack, total
+negative slack and worst path of setup and hold at each corner, and the power, and
+``scripts/pnr_report.py`` collects these with the core area, the utilization and the
+router's DRC count into ``build/synth/pnr-<unit>/pnr_summary.txt``. The script fails when a
+report or a section is missing, and also when the block misses setup or hold at either
+corner or has a DRC violation. Power is the vectorless estimate of OpenSTA at its default
+activity.
+
+A layout run is one at a time on these machines. On 8 free cores about 5,000 cells take 3 to
+15 minutes and 20,000 cells 8 to 40 minutes, and 60,000 cells take 18 GB. A unit of several
+hundred thousand cells does not route here. The units are laid out smallest first:
+``cgf_csr``, ``cgf_pm``, one solver lane (``pnr-bch_solver``), ``pnr-rs_kes``,
+``pnr-rs_chien``, ``pnr-regen_link``, ``cgf_txf``, ``cgf_rxa``, and then the reduced builds
+of ``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` (``pnr-itr-small`` and so on).
+
+So far only ``cgf_csr`` has been through the flow, and only as far as global routing. Its
+detailed routing was stopped after about 40 minutes at 30% of the first pass, because the
+machine was shared with several other builds and was short of memory. No block has yet come
+out of the router, so there is no DRC count, no routed timing and no output of
+``scripts/pnr_report.py`` yet. The figures below are from the ORFS metrics of each stage
+(``logs/asap7/cgf_csr/base/*.json``) of ``make pnr-csr``. Slack there is the worst over both
+corners, with wires estimated from placement and then from global routing.
+
+.. list-table:: ``cgf_csr`` through the layout stages (``make pnr-csr``)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Stage
+     - Instances
+     - Utilization
+     - Setup WNS (ps)
+     - Hold WNS (ps)
+   * - Placement with repair
+     - 10,103
+     - 45.2%
+     - +943
+     - +32
+   * - Clock tree
+     - 10,505
+     - 47.5%
+     - +939
+     - +0.01
+   * - Global routing with repair
+     - 10,505
+     - 47.5%
+     - +879
+     - +10
+
+The core is 2,615 um2. The both-resets path that failed by 698 ps before placement
+(``csr_both_rst_n``) is buffered by the placement repair and no longer limits the unit.
+After global routing the worst setup path is the APB read from ``paddr`` to ``prdata``, a
+port-to-port path, and the worst hold path is ``pwdata`` into the error injection mask
+(``csr_inj_mask_q``). Setup and hold have no negative slack at any of these stages, and
+repair after global routing found nothing to fix. Hold after the clock tree is only just met (+0.01 ps), so the
+routed figure has to be checked before the unit can be called closed.
+
+.. list-table:: Units that are not laid out at full size
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Cells
+     - Reason
+   * - ``cgf_enc``
+     - 443,580
+     - Several hundred thousand cells
+   * - ``cgf_syn``
+     - 477,956
+     - Several hundred thousand cells
+   * - ``cgf_bch``
+     - 327,695
+     - Sixteen equal solver lanes. One lane is laid out instead.
+   * - ``cgf_rs``
+     - 391,134
+     - Several hundred thousand cells. Its key equation solver and Chien search are laid
+       out on their own.
+   * - ``cgf_itr``
+     - 1,471,629
+     - About 1.5 million cells, and synthesis alone needs 4 to 6 GB (see the scheduler
+       area section). The reduced build is the layout candidate.
+   * - ``cgf_rvt``
+     - 241,052
+     - Several hundred thousand cells. The reduced build is the layout candidate.
+   * - ``cgf_buf``
+     - 913,995
+     - Several hundred thousand cells and 427 macros. The reduced build is the layout
+       candidate.
 
 Reduced build
 -------------
@@ -425,7 +586,12 @@ did not change, so the whole reduction of the state module is in the last group.
 the RTL before the two reductions below, in 89 minutes at a peak of 6.2 GB. It mapped to
 1,471,629 ASAP7 cells: 725,749 in ``cgf_itr_state``, 575,978 in ``cgf_itr_flip`` and 169,902
 in the scheduler's own logic. Its static timing had not finished when these figures were
-written, so there is no slack for ``cgf_itr``, and the reduced RTL has not been mapped.
+written, so there is no slack for ``cgf_itr``. A flat ``make synth-itr`` of the reduced RTL was
+started later and stopped by the out-of-memory killer after 42 minutes, in ABC, at 4.2 GB,
+while other builds shared the machine. The scheduler is therefore timed in parts:
+``make synth-itr-own`` maps its own logic with ``cgf_itr_state`` and ``cgf_itr_flip`` as black
+boxes, whose pins get the port budgets as in the tops, and ``make synth-itr_state`` and
+``make synth-itr_flip`` map the two modules on their own.
 
 Two parts were reduced. Neither changes the schedule, the latency or a port, and the outputs
 are bit-exact.
@@ -669,7 +835,19 @@ both the design and the model), ``dead-pattern``, ``lof-mid-block``, ``pm-random
 Not yet run
 -----------
 
-``make synth-itr`` finished only in its hierarchical form and only before the reductions
-(figures in the scheduler area section), and its static timing is not in. The full build (``make synth``) and the regenerator
-(``make synth-regen``) have not been run, so there is no figure for them here. No layout run
-(``make pnr-<unit>``) and no gate-level simulation with the macro models have been done.
+No unit has been routed to the end, so no unit has a DRC count or routed setup and hold
+figures, and ``scripts/pnr_report.py`` has not yet read a complete set of reports. After
+``cgf_csr``, the layout runs of ``cgf_pm``, ``cgf_bch_solver``, ``cgf_rs_kes``,
+``cgf_rs_chien``, ``cgf_regen_link``, ``cgf_txf``, ``cgf_rxa`` and the reduced builds of
+``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` are still to run. ``cgf_itr`` has no slack figure.
+``make synth-itr-own`` mapped the scheduler's own logic in 78 minutes on the shared machine,
+to 279,612 cells with 10,132 flops. Of these 132,119 are BUFx2 cells on wires that run
+straight between the pins of the two black boxes, which leaves about 147,000 cells of logic.
+Its static timing, on a netlist of 221,936 port bits, did not finish in the time left. The
+parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
+``make synth-rvt`` and ``make synth-rs`` have not been run on the current RTL, and neither
+has ``make synth-regen``. The
+hold checks that sat at 0 ps or less before placement (the parity ring read address in
+``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the record write data in
+``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here,
+and the reduced builds of the other two have not been run yet. No gate-level simulation with the macro models has been done.
