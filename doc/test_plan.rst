@@ -846,7 +846,7 @@ The ``pulse`` task found a fault in the reset sequencer. After power-up with bot
 Coverage
 --------
 
-Every Verilator build of a unit or top testbench is made with ``--coverage-line --coverage-user``, and every CI run of it writes its own file to ``build/coverage`` (``+verilator+coverage+file+``). ``make coverage`` runs ``make test`` first, merges the files of all CI runs with ``verilator_coverage --write`` into ``build/coverage/merged.dat`` and reads the figures from that file with ``scripts/coverage_report.py``. It fails on a missing coverage file, a line of the merged file it cannot parse, a shipped unit with no points, or a whole-design figure below 90%, and it prints every unit below 90%.
+``make coverage`` runs ``make test`` with ``COVERAGE=1`` in a build folder of its own (``build/cov``). There every Verilator build of a unit or top testbench is made with ``--coverage-line --coverage-user`` and the cover point checkers, and every test run writes its own file (``+verilator+coverage+file+``). The target then merges the files of all runs with ``verilator_coverage --write`` into ``build/cov/coverage/merged.dat`` and reads the figures from that file with ``scripts/coverage_report.py``. It fails on a missing coverage file, a line of the merged file it cannot parse, a shipped unit with no points, or a whole-design figure below 90%, and it prints every unit below 90%.
 
 Verilator's line coverage puts a point on every block and on each arm of an ``if``, a ``case`` and a ``?:``. We count a source line as covered when any point on it was hit, and a branch as covered when its point was hit. The branches are the ``if``, ``else``, ``elsif``, ``case`` item and ``?:`` arm points. Instances of one module are merged, so a line counts as covered when any instance in any run reached it, in the full or the reduced build. Points are grouped by the folder under ``rtl/`` (``cgf_core`` and both tops form the group ``top``, the shared functions and tables of ``rtl/include`` their own).
 
@@ -910,17 +910,17 @@ Make targets
      - CI
      - passing
    * - ``coverage``
-     - Line and branch coverage of the merged CI runs, 90% of the whole design for each, and the cover points above
-     - CI
+     - Line and branch coverage of the merged test runs on builds of its own (``COVERAGE=1``), 90% of the whole design for each, and the cover points above
+     - outside CI for now, because its instrumented builds have not been measured within the CI budget
      - written, not run to the end (see "Coverage")
    * - ``formal``
-     - SymbiYosys at the reduced size (``CGF_SMALL``): one tx line word per request, one rxa completion per first pulse, no bank clash in the buffer and bitmaps, half-passes never overlap, a started block finishes within a stated bound. Each property also runs as SVA in Verilator.
-     - CI (``make ci`` runs it after ``coverage``)
-     - not yet written
+     - The SymbiYosys proofs of "Formal proofs" above (``formal-bch``, ``formal-csr``, ``formal-rxa``, ``formal-itr``, ``formal-buf``). Each property also runs as SVA in Verilator.
+     - CI
+     - passing
    * - ``mutants``
-     - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each against its test. The plan is 30. The 22 drawn so far cover the seven built units (three or four each), and the other eight are kept for the units not built yet.
+     - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each against its test. 31 were drawn, and M14 left the table when the running row sum of ``cgf_syn_rows`` removed its line, so 30 remain.
      - CI, a unit's share from the landing where its tests first pass
-     - passing (22 of 22 killed)
+     - passing
    * - ``threshold``, ``bound-check``, ``top-2000``, ``top-lof-full``
      - The threshold and bound runs above
      - outside CI
@@ -929,9 +929,9 @@ Make targets
 CI time
 ~~~~~~~
 
-``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage`` and ``formal``, then ``mutants``. ``.ci/run`` on a clean clone with 8 cores last took 43.7 minutes wall and 180 CPU minutes with package installs, before coverage and formal joined. The budget with both in is about 100 CPU minutes and 30 minutes wall, with about 10 of those kept for ``formal``, so the other targets should come to about 85. CI is above that budget. The largest parts, measured target by target on that run, are ``test-top`` with ``test-top-lof`` (about 35 CPU minutes, most of it the Verilator build), ``mutants`` (about 27), ``test-regen`` (about 21, again mostly the build) and ``elab`` of the two builds (about 12).
+``make ci`` runs ``lint``, ``test``, ``elab`` and ``formal``, then ``mutants``. ``make coverage`` is kept out of it until its instrumented builds fit the budget. ``.ci/run`` on a clean clone with 8 cores last took 43.7 minutes wall and 180 CPU minutes with package installs, before coverage and formal joined. The budget with both in is about 100 CPU minutes and 30 minutes wall, with about 10 of those kept for ``formal``, so the other targets should come to about 85. CI is above that budget. The largest parts, measured target by target on that run, are ``test-top`` with ``test-top-lof`` (about 35 CPU minutes, most of it the Verilator build), ``mutants`` (about 27), ``test-regen`` (about 21, again mostly the build) and ``elab`` of the two builds (about 12).
 
-Coverage adds no build of its own. It instruments the builds the tests already make and adds one merge. The figures below were taken with a private, empty compiler cache on a machine shared with other builds (load average about 30 on 8 cores, memory exhausted at times). CPU time is user plus system of the make target, and under that load it varies by about 20% between runs.
+The coverage was first meant to instrument the builds that the tests already make. The figures below, which show what that would cost, were taken with a private, empty compiler cache on a machine shared with other builds (load average about 30 on 8 cores, memory exhausted at times). CPU time is user plus system of the make target, and under that load it varies by about 20% between runs.
 
 .. list-table::
    :header-rows: 1
@@ -966,4 +966,4 @@ Coverage adds no build of its own. It instruments the builds the tests already m
 
 Two cuts were tried and not kept, because neither could be measured to the end. The first is one Verilator build for both top testbenches, with a wrapper holding ``tb_cgf_term`` and ``tb_cgf_regen``, each idle unless ``+tb=`` names it, so that the units the two cores share are compiled once. Its verilation passed lint and was stopped by the out-of-memory killer at 3.5 GB. The second is one Yosys run that elaborates both tops. Because ``read_slang`` flattens each top, such a run still flattens the core twice, so little saving is expected from it.
 
-Every mutant drawn so far was killed when its unit's rows were run (M01 to M22, ``make mutants``). The two rows of ``cgf_pm`` (M27 and M28) were killed by ``test-pm``.
+Every row of the table is run by ``make mutants`` in CI, and a row passes only when it is killed.
