@@ -70,6 +70,8 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Same, reverting off, 7 iterations | | 5, 102, 684, 1,961 | `make revert-table` |
 | Same, reverting off, 10 iterations | | 0, 7, 175, 1,778 | `make revert-table` |
 | 200 seeded 4x4 dead patterns, model, reverting on | every one flagged | 200 flagged | `make dead-4x4` |
+| The same patterns on seeded blocks with errors at 1e-3 and at 3.76e-3, model | none left on a wrong codeword unflagged | 199 flagged and 1 corrected, 185 flagged and 15 corrected (6 of them by the dead-pattern flag), none unflagged | `make dead-4x4` |
+| Seeded blocks at 3.76e-3 flagged by the dead-pattern flag, model | none | 0 of 2,000 | `make dead-4x4` |
 | Model block error rate against the dead-pattern bound at the two lowest failing BERs | not below | 1.0e-3 at 3.78e-3 and 3.80e-3, bound below 1e-17 | `make bound-check` |
 | RTL on all 2,000 seeded blocks at 3.76e-3, reverting on | no residual error, flips equal to the model's | 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block | `make top-2000` |
 | Block latency, identical within each run (spread, bunched short, bunched long, random, jitter) | at most 1,536 | 1,331 to 1,450 | `make test-top` |
@@ -81,7 +83,9 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 174 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
 | LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
 | Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
-| Mutants killed (31 drawn, one-line RTL faults on copies) | all | 31 of 31 | `make mutants` |
+| SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
+| Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
+| Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
 | `make ci` on a clean clone (8 cores, four targets at a time) | about 100 CPU minutes | 30 minutes wall, 124 CPU minutes | `.ci/run` |
 
 The `top-2000` run was made on the design with `cgf_rvt`, `cgf_rs` and `cgf_pm` in place, before the register file took over the controls and before the tops were split around `cgf_core`. `make test-top` passes after those changes, but the 2,000 blocks have not been run again.
