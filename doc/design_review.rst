@@ -116,12 +116,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The link runs super-FEC with ``fec_follow`` high, and ``rx_line_data`` is all ones from MFAS 8 to MFAS 39 (a dead receiver input). The aligner flywheels, and after descrambling byte 13 of every frame reads 0x6B (0xFF XOR keystream byte 0x94), which announces RS with d = 43. Our receiver sees only MFAS 8 to 11 in frame, four frames, so it never votes. The transmitter sends all 32 frames with valid FAS and MFAS and passes 0x6B on, in the data frames and the AIS frames alike. The far end agrees 8 of 8 in blocks 1 to 4 and schedules RS at block 47. When the input returns we keep sending super-FEC with the received 0x3F, which never votes, so from block 47 on the far end RS-decodes super-FEC blocks. Nearly every codeword is uncorrectable, every word is flagged and the downstream span has no FEC left.
      - critical
      - Byte 13 of a word sent as AIS is 0xFF like the rest of the word, and a mode of 3 never votes. The far end then sees only the bytes of frames our receiver could vote on. The regenerator model changes the same way.
-     - test-regen lof-mid-block (AIS words equal to the model's, ``fec_follow`` low) and mode-change (``fec_follow`` high, byte 13 passed on). AIS with ``fec_follow`` high is not run.
+     - test-regen ais-follow (``fec_follow`` high and an all-ones line for 32 frames: every AIS byte 13 is 0xFF and no block on ``tx_line`` votes for RS), lof-mid-block (AIS words equal to the model's, ``fec_follow`` low) and mode-change (``fec_follow`` high, byte 13 passed on)
    * - RG2
      - The link runs RS, so every frame announces 0x7F (RS, d = 63). The regenerator is powered up, or both resets are applied, and its active modes return to super-FEC. The receiver takes only votes with d from 1 to 62, and ``FEC_CMD`` reaches only the transmitter, so nothing on our side brings the receive mode to RS. Every RS frame is decoded as super-FEC blocks whose parity stream holds RS parity, about 0.17 of the random component syndromes decode, and clean rows are miscorrected. With ``fec_follow`` low the transmitter re-encodes that output as valid super-FEC, so the far end sees no error. ``rst_n`` alone for 10 cycles in MFAS 249 of a change that switches at MFAS 0 does the same. The scheduled switch is dropped, even on a clean line the aligner is in multiframe again only from MFAS 252, and four frames of block 31 cannot agree. A far-end datapath reset during its own countdown fails the other way round, because the far end drops its change while our receiver keeps the schedule and switches alone.
      - critical
      - The vote also agrees on d = 63. Such a vote naming a mode other than the active receive mode schedules a switch at the next block, replacing any schedule, and one naming the active mode drops any schedule. In normal operation neither acts. Both cases then recover within two blocks, and with ``fec_follow`` high the transmitter follows.
-     - test-mode (joins after a far end already in RS, far-end resets and dropped changes). A join after both resets and ``rst_n`` alone during the countdown are not run at the tops.
+     - test-mode (joins after a far end already in RS, far-end resets and dropped changes), test-regen conv-rs-rs (RS in and out with 3 of 8 announcement bytes wrong). The regenerator runs of a join after both resets and of ``rst_n`` alone during the countdown (rs-join, rs-join-mf) fail today and are listed as known issues.
    * - RG3
      - The port table gives ``tx_line_valid`` exactly D_REGEN after every ``rx_line_valid`` cycle that the datapath took, and section "Regenerator delay" gives one transmitted word for every received word in every reset sequence. A word taken in cycle 1 after ``rst_n`` falls, while the ports still work, is due 5,827 cycles after the fall. The reset rules lose it with the other words in flight and keep ``tx_line_valid`` low until D_REGEN after the first word taken after the release, so a checker built from the port table fails on every datapath reset.
      - minor

@@ -531,15 +531,15 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - restart
      - A far-end restart as 100 idle words on the receive line after frame 3 of block 2, at the bunched placement with the shortest span (``restart``). The receiver leaves the frame and re-frames 100 words later in the gearbox period, so blocks 2 and 3 are lost and ignored. From block 4 on every word must leave ``CGF_D_RX`` after its line word and match the model, and the block latency must be that of the new phase: 1,450 cycles before the restart and 1,331 after, as the nominal spans give. OOF and OOM must be raised.
      - ``test-top``
-     - written, not run. It passes Verilator's lint, but no build with it finished in time.
+     - passing
    * - jitter
      - Jitter of up to 32 cycles on receive and transmit at BER 2.0e-3: no decode cut, no word lost, latency spread within 4J, every ``tx_line_req`` answered ``CGF_D_TX`` cycles later, one encoder latency, every line word equal to the model's, and words at both -J and +J on both gearboxes. In ``jitter`` each word draws its own move from -J to +J at a seeded random placement. ``jitter-short``, ``jitter-long`` and ``jitter-wander`` (shortest span, longest span and a random placement) sweep an offset from -J to +J and back on both gearboxes. ``jitter-stretch`` holds word 0 of every block at -J and its last input word at +J on the receive side at the placement with the longest span, so every span is stretched by 2J and the decode has the least margin. Every block latency must then be exactly 2J below that of the placement (1,267 cycles).
      - ``test-top``
-     - passing for ``jitter`` and ``jitter-stretch`` with the per-word draw from -J to +J (``jitter-stretch``: block latency 1,267 on every block, words at -J and +J on both gearboxes). ``jitter-short``, ``jitter-long`` and ``jitter-wander`` were not run again, and their sweep is unchanged.
+     - passing for ``jitter`` and ``jitter-stretch`` with the per-word draw from -J to +J (``jitter-stretch``: block latency 1,267 on every block, words at -J and +J on both gearboxes). ``jitter-short``, ``jitter-long`` and ``jitter-wander`` pass with their sweep unchanged.
    * - reset-first-cycle
      - ``rst_n`` alone at line word 5,580, with block 2 arriving, block 1 in decode and block 0 in readout: ports quiet from the second cycle after the fall, release at a gearbox period start so that requests and line words come from the first cycle, first accepted request in the cycle of the first ``s_axis_tready``, blocks after release bit-exact. A read of ``SCRATCH`` started in the first cycle after release returns the value written before the reset.
      - ``test-top``
-     - failed once on the interrupt check with the new expectations (``INT_STATUS`` 0x0045, TX_UNDERRUN not expected). The testbench restarts its client slots at the ``rst_n`` request while the ports still work for two cycles, so it now allows that event there. Not run again with that change.
+     - passing. It failed once on the interrupt check with the new expectations (``INT_STATUS`` 0x0045, TX_UNDERRUN not expected), because the testbench restarts its client slots at the ``rst_n`` request while the ports still work for two cycles, so it now allows that event there.
    * - Registers in every top test
      - The tests' controls are written over APB, starting while the datapath is still in reset. At the end of each run ``STATUS``, ``INJ_COUNT``, ``TX_DISCARD``, ``RS_CORR``, ``RS_UNCORR`` and the eight ``PM_*`` registers are read and compared with the signals behind them, and ``INT_STATUS`` with the events of the interrupt table, with ``irq`` following it. Every expected event comes from the model's streams or from the testbench's own stimulus, as a window of cycles: UNCORR 1,156 cycles after the last word of each super-FEC block that the model leaves uncorrectable, RS_UNCORR for each block with an uncorrectable RS codeword in the model, MODE_TX and MODE_RX when the model's block mode changes, SD and SF when the reference fed with the model's corrected bits declares them, OOF and OOM after our own FAS errors, restart or datapath reset in frame, LOF in the ``lof`` test, TX_UNDERRUN for every client slot we leave empty and PM_TICK for every ``pm_tick`` we drive. A bit must be set when one of its windows closed before the read, after the last write of 1 and away from the reset holds, and may be set only when a window reaches past that write. Blocks that may be cut or undecoded, the client loopback and a ``pm_tick`` without the monitoring checks give only may-windows. FLIP_OOB and TX_DISCARD have no source outside the client loopback and must stay clear.
      - ``test-top``
@@ -555,7 +555,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - reset-rs-prev
      - ``rst_n`` alone 300 receive words into block 33, the first RS block at the receiver (``reset-rs-prev``). Both active modes hold at RS and the previous block's mode at super-FEC, so every word of frame rows 0 to 17 of the first block after the reset that leaves in frame must be flagged, as the model gives. The RS counters are bounded by the model's with and without that block, which is where the aligner acquires.
      - ``test-top``
-     - written, not run, as ``restart``. It is expected to fail on the current RTL, which reads the previous block's mode as RS after a datapath reset.
+     - failing, run as a known failure (``TOP_KNOWN_FAIL``). With the previous block's mode now held through ``rst_n`` alone, 239 of the 598 in-frame words of frame rows 0 to 17 of the first block after the reset are flagged, and about 100 info words of that block match neither the decoded nor the raw word (seed 57).
    * - preset-alone
      - ``presetn`` alone at line word 5,580: every word of blocks 1 to 3 bit-exact and in time, reads of ``SCRATCH`` (back at 0) and ``ID`` started in the first cycle after release
      - ``test-top``
