@@ -92,7 +92,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
-| `make ci` on a clean clone (8 cores, four targets at a time) | about 100 CPU minutes | 30 minutes wall, 124 CPU minutes | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME (8 cores, four targets at a time, package installs included) | about 100 CPU minutes and 30 minutes wall | 231 CPU minutes, 58 minutes wall | `.ci/run` |
 
 The `top-2000` run was made on the design with `cgf_rvt`, `cgf_rs` and `cgf_pm` in place, before the register file took over the controls and before the tops were split around `cgf_core`. `make test-top` passes after those changes, but the 2,000 blocks have not been run again. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. Two parts of it were run, seeded blocks 25 to 34 (block 30 ends flagged with 11 residual bits, as in the model) and 1990 to 1999, both equal to the model on every word, flag and flip count, with a block latency of 1,337.
 
@@ -135,7 +135,7 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
 - `make coverage` is outside `make ci` and has not been run to the end. It builds every testbench again with coverage, and the instrumented builds were not measured within the CI budget (the encoder test went from 55 to 113 CPU seconds, and one instrumented build of the syndrome test was stopped after 20 CPU minutes). There are no whole-design line or branch figures and no cover point hit counts. Cover points C7 and C11 have no cover property, and the cover points are bound only in the top testbenches.
-- `make ci` is above its budget of about 100 CPU minutes (124 CPU minutes at the last measured `.ci/run`, 180 by another measurement with package installs). No cut was kept, because neither a shared build of the two top testbenches nor a single elaboration of both tops could be measured to the end.
+- `.ci/run` is far above its budget of about 100 CPU minutes and 30 minutes wall. On a clean clone it took 231 CPU minutes and 58 minutes wall on 8 cores, so a two-core machine would come close to the 120-minute limit. The new top and regenerator runs, the proofs and the format check added to it, and no cut was kept, because neither a shared build of the two top testbenches nor a single elaboration of both tops could be measured to the end.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` has no slack figure. A flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds, and the static timing of `make synth-itr-own` (279,612 cells) did not finish. `cgf_itr_state` and `cgf_itr_flip` were not timed alone. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
