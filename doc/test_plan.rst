@@ -929,7 +929,7 @@ Make targets
 CI time
 ~~~~~~~
 
-``make ci`` runs ``lint``, ``test``, ``elab`` and ``formal``, then ``mutants``. ``make coverage`` is kept out of it until its instrumented builds fit the budget. ``.ci/run`` on a clean clone with 8 cores last took 43.7 minutes wall and 180 CPU minutes with package installs, before coverage and formal joined. The budget with both in is about 100 CPU minutes and 30 minutes wall, with about 10 of those kept for ``formal``, so the other targets should come to about 85. CI is above that budget. The largest parts, measured target by target on that run, are ``test-top`` with ``test-top-lof`` (about 35 CPU minutes, most of it the Verilator build), ``mutants`` (about 27), ``test-regen`` (about 21, again mostly the build) and ``elab`` of the two builds (about 12).
+``make ci`` runs ``lint``, ``test``, ``elab`` and ``formal``, then ``mutants``. ``make coverage`` is kept out of it until its instrumented builds fit the budget. ``.ci/run`` on a clean clone with 8 cores took 43.7 minutes wall and 180 CPU minutes with package installs before ``formal`` and the latest top and regenerator tests joined, and 58 minutes wall and 231 CPU minutes after. The budget with both in is about 100 CPU minutes and 30 minutes wall, with about 10 of those kept for ``formal``, so the other targets should come to about 85. CI is above that budget. The largest parts, measured target by target on that run, are ``test-top`` with ``test-top-lof`` (about 35 CPU minutes, most of it the Verilator build), ``mutants`` (about 27), ``test-regen`` (about 21, again mostly the build) and ``elab`` of the two builds (about 12).
 
 The coverage was first meant to instrument the builds that the tests already make. The figures below, which show what that would cost, were taken with a private, empty compiler cache on a machine shared with other builds (load average about 30 on 8 cores, memory exhausted at times). CPU time is user plus system of the make target, and under that load it varies by about 20% between runs.
 
