@@ -144,23 +144,35 @@ module cgf_rxa_mode (
     end
   end
 
-  // Active and previous mode and bypass, kept through a datapath reset alone. The words of a
-  // block cut by that reset keep both modes, so a first RS block still flags frame rows 0 to 17.
+  // The first line word after a datapath reset is taken as word 0 of a block, but it is no block
+  // boundary on the line. We therefore hold the previous mode until a block start arrives in frame
+  // and in multiframe, so the words of a block cut by the reset still get the flags of its
+  // frame rows 0 to 17.
+  reg mode_prev_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mode_prev_hold_q <= 1'b1;
+    else if (blk_start && rxa_info_sync) mode_prev_hold_q <= 1'b0;
+  end
+
+  wire prev_step = blk_start && (rxa_info_sync || !mode_prev_hold_q);
+
+  // Active and previous mode and bypass, kept through a datapath reset alone
   always @(posedge clk or negedge mode_rst_n) begin
     if (!mode_rst_n) begin
       mode_rs_q      <= 1'b0;
       mode_prev_rs_q <= 1'b0;
       mode_bypass_q  <= 1'b0;
     end else if (blk_start) begin
-      mode_rs_q      <= rs_d;
-      mode_prev_rs_q <= mode_rs_q;
-      mode_bypass_q  <= cfg_fec_bypass;
+      mode_rs_q     <= rs_d;
+      mode_bypass_q <= cfg_fec_bypass;
+      if (prev_step) mode_prev_rs_q <= mode_rs_q;
     end
   end
 
   // Info word 0 of a block already carries the block's own state
   assign mode_tag_rs = rs_d;
-  assign mode_tag_prev_rs = blk_start ? mode_rs_q : mode_prev_rs_q;
+  assign mode_tag_prev_rs = prev_step ? mode_rs_q : mode_prev_rs_q;
   assign mode_tag_bypass = blk_start ? cfg_fec_bypass : mode_bypass_q;
   assign sts_fec_mode_rx = mode_rs_q;
 

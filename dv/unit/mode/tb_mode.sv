@@ -16,6 +16,14 @@ module tb_mode;
   always #1 clk = ~clk;
 
   int errors = 0;
+
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_mode: stopped at the first failed check");
   longint cycle = 0;
   int seed = 1;
   string test = "all";
@@ -182,6 +190,7 @@ module tb_mode;
   int far_new_mode;
   int rx_mode = 0;
   int rx_prev_mode = 0;
+  bit rx_prev_held = 1;
   bit rx_bypass = 0;
   bit sched = 0;
   int sched_mode;
@@ -260,7 +269,10 @@ module tb_mode;
     // Block start: expected switch and bypass
     bypass_now = $urandom_range(0, 3) == 0;
     cfg_fec_bypass <= bypass_now;
-    rx_prev_mode = rx_mode;
+
+    // After a reset the previous mode moves only from the first block start in sync
+    if (!rx_prev_held || ok[0]) rx_prev_mode = rx_mode;
+    if (ok[0]) rx_prev_held = 0;
     if (sched) begin
       if (sched_left == 1) begin
         rx_mode = sched_mode;
@@ -342,6 +354,7 @@ module tb_mode;
     rst_n <= 1'b1;
     mode_rst_n <= 1'b1;
     @(posedge clk);
+    rx_prev_held = 1;
   endtask
 
   task automatic check_datapath_reset();
@@ -359,6 +372,39 @@ module tb_mode;
     tx_taken = 0;
     tx_prev_mode = -1;
     sched = 0;
+    rx_prev_held = 1;
+  endtask
+
+  // The hunt after a reset: one block start out of sync from the line word taken as word 0, and a
+  // second one when the hunt takes a whole block, each with some frame starts out of sync. Both
+  // modes hold and each start takes the bypass request.
+  int rx_hunt_checked = 0;
+
+  task automatic rx_hunt(input string after);
+    int starts = $urandom_range(1, 2);
+    for (int p = 0; p < starts; p++) begin
+      bit bypass_now = 1'($urandom_range(0, 1));
+      cfg_fec_bypass <= bypass_now;
+      rx_bypass = bypass_now;
+      for (int f = 0; f < FRAMES; f++) begin
+        if (f > 0 && $urandom_range(0, 1) == 0) continue;
+        rx_valid <= 1'b1;
+        rx_index <= 11'(f * FRAME_WORDS);
+        rx_sof   <= 1'b1;
+        rx_sync  <= 1'b0;
+        rx_ann   <= 8'($urandom_range(0, 255));
+        #0.1;
+        if (tag_rs !== 1'(rx_mode) || tag_prev_rs !== 1'(rx_prev_mode) || tag_bypass !== rx_bypass)
+          fail($sformatf("hunt block %0d frame %0d after %s tagged rs %0d prev %0d bypass %0d, want %0d %0d %0d",
+                         p, f, after, tag_rs, tag_prev_rs, tag_bypass, rx_mode, rx_prev_mode, rx_bypass));
+        @(posedge clk);
+        rx_valid <= 1'b0;
+        rx_sof   <= 1'b0;
+        if (f == 0) cfg_fec_bypass <= !bypass_now;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+      end
+    end
+    rx_hunt_checked++;
   endtask
 
   // The rest of a block cut by a reset: four frame starts with no word 0, too few to vote. Every
@@ -431,9 +477,12 @@ module tb_mode;
       far_mode = 1;
       rx_cut_block("both resets");
       for (int b = 0; b < 4000 && (to_rs < 4 || to_sf < 4); b++) begin
+        int switches;
+        switches = rx_switches;
         rx_block();
-        if (rx_prev_mode != rx_mode) begin
+        if (rx_switches != switches) begin
           check_datapath_reset();
+          rx_hunt($sformatf("a datapath reset in block %0d", far_block - 1));
           rx_cut_block($sformatf("a datapath reset in block %0d", far_block - 1));
           if (rx_mode == 1) to_rs++;
           else to_sf++;
@@ -446,7 +495,9 @@ module tb_mode;
       rx_cut_block("both resets");
       $display("reset: %0d cut blocks checked, %0d datapath resets in a first RS block and %0d in a first super-FEC block",
                rx_cut_checked, to_rs, to_sf);
+      $display("reset: %0d hunts checked", rx_hunt_checked);
       if (to_rs < 4 || to_sf < 4) fail("the reset run saw too few mode switches");
+      if (rx_hunt_checked != to_rs + to_sf) fail("the reset run checked no hunt after some datapath resets");
     end
 
     if (errors != 0 || tx_checked + rx_checked + rx_cut_checked == 0)
