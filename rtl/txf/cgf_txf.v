@@ -255,9 +255,10 @@ module cgf_txf (
       .sts_fec_pending(sts_fec_pending)
   );
 
-  // Encoder run state. The encoder is held in reset from a jump to the next block start. The reset
-  // is released at the end of that block start's request cycle, in time for its word 0, and is
-  // asserted one cycle after the jump because the ring read of the request before returns then.
+  // Encoder run state. The encoder is held in reset from the cycle after a jump, which carries the
+  // jump's own info word, until the request cycle of the next block start has ended, so that its
+  // word 0 is taken. The ring has no reset, so the read made just before the jump still returns.
+  // The reset has a flop of its own because it drives the whole encoder reset tree.
   reg  txf_enc_run_q;
   reg  txf_enc_rst_q;
   reg  txf_first_q;
@@ -279,7 +280,7 @@ module cgf_txf (
       txf_follow_prev_sf_q <= 1'b0;
     end else begin
       txf_enc_run_q <= txf_enc_run_d;
-      txf_enc_rst_q <= txf_enc_run_d | txf_enc_run_q;
+      txf_enc_rst_q <= txf_enc_run_d;
       if (txf_blk_start) begin
         txf_first_q <= txf_jump | ~txf_enc_run_q;
         txf_follow_rs_q <= rgn_rs;
