@@ -161,7 +161,7 @@ The regenerator has the clock, resets, ``pm_tick``, line receive, APB4 and ``irq
    * - ``tx_line_valid``
      - out
      - 1
-     - High exactly D_REGEN = 5,826 cycles after every ``rx_line_valid`` cycle that the datapath took, never otherwise. A word taken in cycle t is dropped when cycle 2 after a fall of ``rst_n`` (the first cycle the ports stop) is after t and no later than t + D_REGEN.
+     - High exactly D_REGEN = 5,826 cycles after every ``rx_line_valid`` cycle that the datapath took, never otherwise. A word taken in cycle t is dropped when the first cycle the ports stop is after t and no later than t + D_REGEN. That is cycle 2 after a fall of ``rst_n`` alone, and cycle 0 when ``rst_n`` and ``presetn`` fall together.
    * - ``tx_line_data``
      - out
      - 512
@@ -523,7 +523,7 @@ We count clock edges from the first rising edge after the reset input changes, a
 
 A register reset alone returns every register to its reset value, except ``FEC_CTRL.BYPASS``, which is kept like the active mode and bypass. Traffic continues, with the old controls up to cycle 5 and the reset values from then on (for example, the injector stops). A datapath reset alone keeps every register. From cycle 2 after ``rst_n`` falls to cycle 4 after it rises, the register side does not sample the datapath. ``STATUS`` then keeps its last values, no event is taken, and a commit is refused with ``pslverr``. The counter registers are read straight from the datapath, so they show its reset values while it is in reset. When sampling resumes, the status is compared with the values from before the reset, so a datapath reset taken in frame sets ``INT_STATUS.OOF`` and ``OOM``. The samples start from the datapath's own reset values after both resets, so power-up sets no bit.
 
-The active transmit and receive modes, the active bypass and ``FEC_CTRL.BYPASS`` are cleared only when ``rst_n`` and ``presetn`` are low at the same time. That reset is asserted at once and released three cycles after the first of the two inputs rises. The two sequences above also start from reset then, so at power-up both resets must be held low together for at least three clocks.
+The active transmit and receive modes, the active bypass and ``FEC_CTRL.BYPASS`` are cleared only when ``rst_n`` and ``presetn`` are low at the same time. That reset is asserted at once and released three cycles after the first of the two inputs rises. The two sequences above also start from reset then, so the datapath and the register side are in reset from cycle 0, their ports stop at once and the words in flight are lost. At power-up both resets must be held low together for at least three clocks.
 
 Mode control
 ------------
@@ -609,6 +609,8 @@ The receive block start is the ``rxa_info_valid`` cycle of info word 0 of a bloc
 In RS mode the words of a block leave at ``CGF_D_RX`` like in super-FEC mode, with the RS corrections of their frame rows XORed in. ``m_axis_tuser[1]`` is set for a word of an RS block when one of its lanes is in a frame row that is not RS decoded (frame rows 0 to 17 of the first RS block after super-FEC, a frame row with a lane out of frame or out of multiframe, or a word whose block record was lost) or holds an uncorrectable codeword. The lanes of a frame row whose record was lost get no correction, because a record is used only once after it was written. In bypass no correction is applied in either mode, and ``m_axis_tuser[1]`` and the counters are as without bypass. The counts of ``RS_CORR`` and ``RS_UNCORR`` for a frame row are added before the first word of that frame row leaves on ``m_axis``, and the monitoring counts after its last word (see "RS frame rows").
 
 The active modes and bypass sit in flops that are reset only when both resets are asserted together. Either reset alone keeps them. A datapath reset drops a pending request and a scheduled switch.
+
+The receiver's previous block mode is kept in the same way, and a datapath reset also holds it until the first receive block start in frame and in multiframe. The aligner takes the first line word after the reset as word 0 of a block (see "Aligner to buffer and syndrome generator"), but that word is not a block boundary on the line. The words of a block cut by the reset therefore keep the previous mode of that block. For example, after ``rst_n`` alone in the first RS block, the frame rows 0 to 17 of that block that are found again are still not RS decoded. Their words are flagged and each such row counts 16 uncorrectable codewords. The next block start in frame then gives an RS block after an RS block.
 
 Monitoring (cgf_pm)
 -------------------
@@ -837,7 +839,7 @@ Aligner to buffer and syndrome generator (``cgf_rxa``)
      - With ``rxa_info_valid``, the word's block is in RS mode (see "Mode control").
    * - ``rxa_info_prev_rs``
      - 1
-     - With ``rxa_info_valid``, the block before the word's block was in RS mode. Like the active mode, it is kept through a datapath reset alone and cleared by both resets together.
+     - With ``rxa_info_valid``, the block before the word's block was in RS mode. Like the active mode, it is kept through a datapath reset alone and cleared by both resets together. After a datapath reset it moves only from the first block start whose info word 0 has ``rxa_info_sync`` high.
    * - ``rxa_info_bypass``
      - 1
      - With ``rxa_info_valid``, the word's block is decoded in bypass.
@@ -866,7 +868,7 @@ Only sync tolerates wrong bits, and hunt and presync need an exact FAS. For exam
 
 The frame word counter counts line words modulo 255 in every state, so while hunting it keeps the last frame position. After reset the first line word accepted is frame word 0 at shift 0. A hunt hit restarts the counter at frame word 0. When that hit is at a different shift or frame position, we call it a frame slip. ``sts_oof`` is high whenever the state is not sync.
 
-The descrambler restarts at every frame word 0. The multiframe logic reads MFAS (byte 6 of frame word 0, after descrambling) at each frame word 0 while in sync. Out of multiframe, the aligner goes in multiframe when an MFAS equals the previous one plus one (modulo 256). In multiframe, the MFAS count advances by one per frame whatever is received, and five received values in a row that differ from it give out of multiframe. Any state other than sync forces out of multiframe. ``sts_oom`` is high out of multiframe. The block number, the frame of the block (MFAS[2:0]) and the parity stream index are taken from the MFAS count. Out of multiframe the count follows the received MFAS while in sync and counts on by one per frame otherwise.
+The descrambler restarts at every frame word 0. The multiframe logic reads MFAS (byte 6 of frame word 0, after descrambling) at each frame word 0 while in sync. Out of multiframe, the aligner goes in multiframe when an MFAS equals the previous one plus one (modulo 256). In multiframe, the MFAS count advances by one per frame whatever is received, and five received values in a row that differ from it give out of multiframe. Any state other than sync forces out of multiframe. ``sts_oom`` is high out of multiframe. The block number, the frame of the block (MFAS[2:0]) and the parity stream index are taken from the MFAS count. Out of multiframe the count follows the received MFAS while in sync and counts on by one per frame otherwise. The frame that brings the fifth mismatch is already out of multiframe, so its count is the received MFAS.
 
 ``sts_lof`` rises when the aligner has been out of frame at ``CGF_LOF_FRAMES`` frame word 0 events in a row, and falls when it has been in sync at as many in a row. ``CGF_LOF_FRAMES`` is a parameter of ``cgf_rxa``, 2568 by default (about 3 ms). After reset ``sts_oof`` and ``sts_oom`` are high, ``sts_lof`` is low, the MFAS count is 255 so that the first frame is MFAS 0, and the slot counter is 2 so that the first block start gives slot 0. Because a multiframe holds 32 blocks, the slot is not MFAS[7:3] mod 3 and does not restart at the MFAS wrap (with the first frame after reset at MFAS 0, blocks 30 and 31 get slots 0 and 1, and blocks 0 and 1 of the next multiframe get slots 2 and 0).
 

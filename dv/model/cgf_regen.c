@@ -623,7 +623,12 @@ int cgf_regen_push_raw(cgf_regen *regen, const uint8_t *line_word) {
       regen->mf_mismatch = 0;
     } else if (regen->in_mf) {
       regen->mf_mismatch = mfas == regen->mfas_count ? 0 : regen->mf_mismatch + 1;
-      if (regen->mf_mismatch == OOF_ERRORED) regen->in_mf = 0;
+      /* the frame of the fifth mismatch is already out of multiframe, so it takes the received count */
+      if (regen->mf_mismatch == OOF_ERRORED) {
+        regen->in_mf = 0;
+        regen->mf_mismatch = 0;
+        regen->mfas_count = mfas;
+      }
     } else {
       if (regen->mfas_read && mfas == (uint8_t)(regen->mfas_prev + 1)) regen->in_mf = 1;
       regen->mfas_count = mfas;

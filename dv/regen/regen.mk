@@ -20,14 +20,15 @@ REGEN_ERRORS := +ber=$(REGEN_BER) +rs_ber=$(REGEN_RS_BER) +ber_seed=1
 # The receive side switches to RS only on an announcement, so a far end that asks for RS in block 0 is
 # received in RS from block 33, one that asks in block 1 from block 34 and one that asks before its first
 # word from block 32. A transmit commit made in block 0 switches the transmitter at block 33. Errors run
-# over blocks 31 to 35, on both sides of the switch.
+# over blocks 31 to 35, on both sides of the switch. A far end that runs RS from its first word (far_rs)
+# announces RS with d = 63, so the receiver joins RS on the block after its first agreed vote.
 REGEN_TESTS := conv-sf-sf conv-sf-rs conv-rs-sf mode-change lof-mid-block rst-alone preset-alone slip \
 	offset-jitter jitter ais-follow conv-rs-rs rs-join rs-join-mf
 REGEN_ARGS_conv-sf-sf := +seed=1 +placement=spread $(REGEN_ERRORS) +ber_first=1 +blocks=3
 REGEN_ARGS_conv-sf-rs := +seed=2 +placement=short $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
 	+tx_commit=0,1,32 +far_commit=1,1 +expect_tx_rs=33 +expect_rx_rs=34
-REGEN_ARGS_conv-rs-sf := +seed=3 +placement=long $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
-	+far_commit=0,1 +expect_rx_rs=33
+REGEN_ARGS_conv-rs-sf := +seed=3 +placement=long $(REGEN_ERRORS) +ber_first=2 +ber_last=4 +blocks=4 +far_rs \
+	+expect_rx_rs=1
 # fec_follow high: the received change reaches the transmitter on its own block, and a commit of a
 # change back to super-FEC in block 0 is ignored
 REGEN_ARGS_mode-change := +seed=5 +placement=spread $(REGEN_ERRORS) +ber_first=31 +ber_last=35 +blocks=35 \
@@ -77,7 +78,7 @@ $(REGEN_BIN): $(REGEN_TB) $(REGEN_C) dv/model/cgf_model.h $(filter-out -f,$(REGE
 		$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_core.f) $(REGEN_CHECKERS) $(COV_CHECKERS)
 	@mkdir -p $(REGEN_OUT)/obj
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model \
-	  $(COV_VFLAGS) --top-module tb_cgf_regen -Mdir $(REGEN_OUT)/obj -o Vtb_cgf_regen \
+	  $(TB_BUILD_VFLAGS) $(COV_VFLAGS) --top-module tb_cgf_regen -Mdir $(REGEN_OUT)/obj -o Vtb_cgf_regen \
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/top" -MAKEFLAGS OPT_FAST=-O2 \
 	  $(REGEN_DUT) $(REGEN_CHECKERS) $(COV_CHECKERS) $(REGEN_TB) $(REGEN_C) \
 	  > $(REGEN_OUT)/build.log 2>&1 || (tail -40 $(REGEN_OUT)/build.log; exit 1)
@@ -107,7 +108,7 @@ regen-run-%: $(REGEN_BIN)
 
 # Tests listed in the README's known issues fail on the RTL today. They run with the others, and
 # their result is printed but does not fail the target.
-REGEN_KNOWN_FAIL := slip offset-jitter rs-join rs-join-mf
+REGEN_KNOWN_FAIL :=
 
 test-regen: regen-run-model $(REGEN_RUNS)
 	@n=0; for t in model $(REGEN_TESTS); do \

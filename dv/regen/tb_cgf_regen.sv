@@ -252,6 +252,8 @@ module tb_cgf_regen;
   int ann_last = -1;
   int far_start_mode = -1;
   bit far_runs = 1'b0;
+  // Far end already running RS from its first word, so the receiver joins on a d = 63 vote
+  bit far_rs = 1'b0;
   longint both_word = -1;
   int expect_slips = -1;
   bit expect_ais = 1'b0;
@@ -414,6 +416,7 @@ module tb_cgf_regen;
       $fatal(1, "FAIL: ann_errors %s is not first,last block", text);
     void'($value$plusargs("far_start=%d", far_start_mode));
     far_runs = $test$plusargs("far_runs");
+    far_rs = $test$plusargs("far_rs");
     void'($value$plusargs("both_word=%d", both_word));
     void'($value$plusargs("expect_slips=%d", expect_slips));
     expect_ais  = $test$plusargs("expect_ais");
@@ -483,6 +486,7 @@ module tb_cgf_regen;
     tx_switched_epoch = 1'b0;
     if (restart) begin
       far_tx = cgf_dpi_tx_new();
+      if (far_rs) cgf_dpi_tx_hold(far_tx, 1);
       chan = cgf_dpi_chan_new(seed + 64'(epoch), 0.0);
       if (offset > 0) cgf_dpi_chan_offset(chan, offset);
       far_slot = 0;
@@ -726,7 +730,8 @@ module tb_cgf_regen;
       presetn <= 1'b0;
       preset_level = 1'b0;
       both_cycle = cycle + 1;
-      quiet_from = both_cycle + 2;
+      // Both resets put the datapath in reset at once, so nothing is sent from cycle 0 on
+      quiet_from = both_cycle;
       quiet_until = -1;
       feeding = 1'b0;
       while (due.size() > 0 && due[due.size()-1] >= quiet_from) void'(due.pop_back());
