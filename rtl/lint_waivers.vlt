@@ -12,7 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/cgf_csr.v" -match "*paddr*"
 
 // The reset request chains drive the resets of both domains from their own flops
 lint_off -rule SYNCASYNCNET -file "*rtl/csr/cgf_csr_rst.v"
-
-// The RS record's symbol and FEC bit counts are for the monitors, which are not connected yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_core.v" -match "*rs_rec_symbols*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cgf_core.v" -match "*rs_rec_fec_*"

@@ -24,7 +24,7 @@ formal-bch:
 	$(call sby_task,dv/formal/bch/cgf_bch.sby,bch_explain,explain)
 	@echo "formal-bch: PASS"
 
-# The pulse task fails on the RTL (see the known issues), so it runs after the main proof
+# The pulse task drops the main task's minimum reset width, so rst_n may pulse for any number of clocks
 formal-csr:
 	$(call sby_task,dv/formal/csr/cgf_csr.sby,csr_main,main)
 	$(call sby_task,dv/formal/csr/cgf_csr.sby,csr_pulse,pulse)
