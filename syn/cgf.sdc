@@ -1,7 +1,13 @@
 # Cagayan-FEC timing constraints, ASAP7 (times in ps)
 set clk_period 3125
 set io_max [expr {0.2 * $clk_period}]
-set io_min 50
+
+# A unit's inputs come from flops of its neighbours, which hang on the same balanced clock tree as
+# its own capture flops. The earliest input change therefore trails the ideal edge by that tree's
+# insertion delay, which we take as 200 ps at the fast corner, plus 50 ps of clock to output.
+# Without it, hold repair at the clock tree step pads every input path by the whole tree delay.
+set tree_insertion_min 200
+set io_min [expr {$tree_insertion_min + 50}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 

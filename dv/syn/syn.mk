@@ -105,3 +105,29 @@ pnr-%-small:
 pnr-%:
 	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,finish,$(SYNTH_PNR_MEM_KB),,$(PNR_THREADS))
 	$(PYTHON) scripts/pnr_report.py cgf_$* $(SYNTH_OUT)/pnr-$*
+
+# Gate-level check of cgf_csr in Icarus against the RTL, from the netlist of make synth-csr
+# (or a routed one through GLS_CSR_NETLIST). The netlist flops start at X.
+IVERILOG ?= iverilog
+VVP ?= vvp
+ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(wildcard $(ASAP7_CELL_DIR)/empty.v)
+GLS_CSR_NETLIST ?= $(SYNTH_OUT)/csr/results/asap7/cgf_csr/base/1_2_yosys.v
+GLS_CSR_DIR := $(SYNTH_OUT)/gls-csr
+
+.PHONY: gls-csr
+gls-csr:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the ORFS flow folder))
+	@test -n "$(filter %empty.v,$(ASAP7_CELL_MODELS))" -a -n "$(filter %SEQ_RVT_TT_220101.v,$(ASAP7_CELL_MODELS))" \
+	  || { echo "gls-csr: FAIL, cell models missing in $(ASAP7_CELL_DIR)"; exit 1; }
+	@test -f $(GLS_CSR_NETLIST) || { echo "gls-csr: FAIL, no netlist $(GLS_CSR_NETLIST) (make synth-csr)"; exit 1; }
+	@mkdir -p $(GLS_CSR_DIR)
+	sed -E 's/^module cgf_csr( |\()/module cgf_csr_gate\1/' $(GLS_CSR_NETLIST) > $(GLS_CSR_DIR)/cgf_csr_gate.v
+	@grep -q '^module cgf_csr_gate' $(GLS_CSR_DIR)/cgf_csr_gate.v || { echo "gls-csr: FAIL, no cgf_csr module in the netlist"; exit 1; }
+	$(IVERILOG) -g2012 -Irtl/include -s tb_gls_csr -o $(GLS_CSR_DIR)/tb_gls_csr.vvp $(ASAP7_CELL_MODELS) \
+	  $(GLS_CSR_DIR)/cgf_csr_gate.v $(CSR_RTL) dv/syn/tb_gls_csr.sv > $(GLS_CSR_DIR)/build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GLS_CSR_DIR)/build.log | tail -20; echo "gls-csr: FAIL (build)"; exit 1; }
+	$(VVP) -n $(GLS_CSR_DIR)/tb_gls_csr.vvp > $(GLS_CSR_DIR)/test.log 2>&1 \
+	  || { tail -20 $(GLS_CSR_DIR)/test.log; echo "gls-csr: FAIL"; exit 1; }
+	@grep -q '^PASS' $(GLS_CSR_DIR)/test.log || { tail -20 $(GLS_CSR_DIR)/test.log; echo "gls-csr: FAIL (no PASS line)"; exit 1; }
+	@grep -E '^(PASS|ERROR)' $(GLS_CSR_DIR)/test.log

@@ -1,0 +1,391 @@
+// Gate-level cgf_csr against the RTL in Icarus, netlist started from X
+module tb_gls_csr;
+
+  localparam integer PM_REGS = 8;
+  localparam integer TRANSFERS = 1000;
+  localparam integer SETTLE = 10;
+
+  // Register offsets and reset values from the register table
+  localparam [11:0] ID = 12'h000;
+  localparam [11:0] SCRATCH = 12'h004;
+  localparam [11:0] FEC_CTRL = 12'h008;
+  localparam [11:0] LOOP_CTRL = 12'h010;
+  localparam [11:0] SD_THR = 12'h020;
+  localparam [11:0] SF_THR = 12'h024;
+  localparam [11:0] INT_STATUS = 12'h090;
+  localparam [11:0] INT_ENABLE = 12'h094;
+  localparam [31:0] ID_VALUE = 32'h4347_4601;
+  localparam [31:0] FEC_CTRL_RESET = 32'h0000_2000;
+  localparam [31:0] SD_RESET = 32'h0041_8937;
+  localparam [31:0] SF_RESET = 32'h00C4_9BA5;
+
+  reg clk = 1'b0;
+  reg rst_n;
+  reg presetn;
+  reg psel;
+  reg penable;
+  reg [11:0] paddr;
+  reg pwrite;
+  reg [31:0] pwdata;
+  reg [3:0] pstrb;
+  reg [2:0] pprot;
+
+  reg sts_oof;
+  reg sts_lof;
+  reg sts_oom;
+  reg sts_sd;
+  reg sts_sf;
+  reg sts_tx_underrun;
+  reg sts_flip_oob;
+  reg sts_fec_mode_tx;
+  reg sts_fec_mode_rx;
+  reg sts_fec_pending;
+  reg [31:0] sts_inj_count;
+  reg [15:0] sts_tx_discard;
+  reg [31:0] sts_rs_corrected;
+  reg [31:0] sts_rs_uncorrectable;
+  reg buf_pm_done;
+  reg buf_pm_done_decoded;
+  reg buf_pm_done_uncorr;
+  reg txf_info_valid;
+  reg txf_s_tvalid;
+  reg txf_s_tready;
+  reg pm_lat_valid;
+  reg [PM_REGS*32-1:0] pm_latched;
+
+
+  localparam integer OUT_W = 3 + 3 + 1 + 16 + 1 + 8 + 8 + 512 + 1 + 6 + 1 + 1 + 1 + 1 + 32 + 32;
+
+  wire [31:0] gate_prdata;
+  wire [31:0] rtl_prdata;
+  wire [OUT_W-1:0] gate_out;
+  wire [OUT_W-1:0] rtl_out;
+
+  integer errors = 0;
+  integer compares = 0;
+  integer cycle = 0;
+  integer seed = 7;
+  reg checking = 1'b0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Both copies see the same ports
+  cgf_csr_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .presetn(presetn),
+      .psel(psel),
+      .penable(penable),
+      .paddr(paddr),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(gate_prdata),
+      .pready(gate_out[0]),
+      .pslverr(gate_out[1]),
+      .irq(gate_out[2]),
+      .csr_both_rst_n(gate_out[3]),
+      .csr_dp_rst_n(gate_out[4]),
+      .csr_dp_run(gate_out[5]),
+      .csr_inj_rand_en(gate_out[6]),
+      .csr_inj_rand_thr(gate_out[22:7]),
+      .csr_inj_mask_en(gate_out[23]),
+      .csr_inj_mask_mfas(gate_out[31:24]),
+      .csr_inj_mask_word(gate_out[39:32]),
+      .csr_inj_mask(gate_out[551:40]),
+      .csr_fec_mode(gate_out[552]),
+      .csr_fec_lead(gate_out[558:553]),
+      .csr_fec_commit(gate_out[559]),
+      .csr_fec_bypass(gate_out[560]),
+      .csr_loop_line(gate_out[561]),
+      .csr_loop_client(gate_out[562]),
+      .csr_sd_thr(gate_out[594:563]),
+      .csr_sf_thr(gate_out[626:595]),
+      .sts_oof(sts_oof),
+      .sts_lof(sts_lof),
+      .sts_oom(sts_oom),
+      .sts_sd(sts_sd),
+      .sts_sf(sts_sf),
+      .sts_tx_underrun(sts_tx_underrun),
+      .sts_flip_oob(sts_flip_oob),
+      .sts_fec_mode_tx(sts_fec_mode_tx),
+      .sts_fec_mode_rx(sts_fec_mode_rx),
+      .sts_fec_pending(sts_fec_pending),
+      .sts_inj_count(sts_inj_count),
+      .sts_tx_discard(sts_tx_discard),
+      .sts_rs_corrected(sts_rs_corrected),
+      .sts_rs_uncorrectable(sts_rs_uncorrectable),
+      .buf_pm_done(buf_pm_done),
+      .buf_pm_done_decoded(buf_pm_done_decoded),
+      .buf_pm_done_uncorr(buf_pm_done_uncorr),
+      .txf_info_valid(txf_info_valid),
+      .txf_s_tvalid(txf_s_tvalid),
+      .txf_s_tready(txf_s_tready),
+      .pm_lat_valid(pm_lat_valid),
+      .pm_latched(pm_latched)
+  );
+
+  cgf_csr #(
+      .PM_REGS(PM_REGS)
+  ) u_rtl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .presetn(presetn),
+      .psel(psel),
+      .penable(penable),
+      .paddr(paddr),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(rtl_prdata),
+      .pready(rtl_out[0]),
+      .pslverr(rtl_out[1]),
+      .irq(rtl_out[2]),
+      .csr_both_rst_n(rtl_out[3]),
+      .csr_dp_rst_n(rtl_out[4]),
+      .csr_dp_run(rtl_out[5]),
+      .csr_inj_rand_en(rtl_out[6]),
+      .csr_inj_rand_thr(rtl_out[22:7]),
+      .csr_inj_mask_en(rtl_out[23]),
+      .csr_inj_mask_mfas(rtl_out[31:24]),
+      .csr_inj_mask_word(rtl_out[39:32]),
+      .csr_inj_mask(rtl_out[551:40]),
+      .csr_fec_mode(rtl_out[552]),
+      .csr_fec_lead(rtl_out[558:553]),
+      .csr_fec_commit(rtl_out[559]),
+      .csr_fec_bypass(rtl_out[560]),
+      .csr_loop_line(rtl_out[561]),
+      .csr_loop_client(rtl_out[562]),
+      .csr_sd_thr(rtl_out[594:563]),
+      .csr_sf_thr(rtl_out[626:595]),
+      .sts_oof(sts_oof),
+      .sts_lof(sts_lof),
+      .sts_oom(sts_oom),
+      .sts_sd(sts_sd),
+      .sts_sf(sts_sf),
+      .sts_tx_underrun(sts_tx_underrun),
+      .sts_flip_oob(sts_flip_oob),
+      .sts_fec_mode_tx(sts_fec_mode_tx),
+      .sts_fec_mode_rx(sts_fec_mode_rx),
+      .sts_fec_pending(sts_fec_pending),
+      .sts_inj_count(sts_inj_count),
+      .sts_tx_discard(sts_tx_discard),
+      .sts_rs_corrected(sts_rs_corrected),
+      .sts_rs_uncorrectable(sts_rs_uncorrectable),
+      .buf_pm_done(buf_pm_done),
+      .buf_pm_done_decoded(buf_pm_done_decoded),
+      .buf_pm_done_uncorr(buf_pm_done_uncorr),
+      .txf_info_valid(txf_info_valid),
+      .txf_s_tvalid(txf_s_tvalid),
+      .txf_s_tready(txf_s_tready),
+      .pm_lat_valid(pm_lat_valid),
+      .pm_latched(pm_latched)
+  );
+
+  task fail(input [8*64-1:0] what);
+    begin
+      errors = errors + 1;
+      if (errors <= 20) $display("ERROR: %0s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // Lockstep compare just before each rising edge. Every netlist output except prdata must
+  // be known, and must equal the RTL wherever the RTL is known. prdata counts on reads only.
+  integer bit_index;
+  always @(negedge clk) begin
+    #4;
+    if (checking) begin
+      compares = compares + 1;
+      if (^gate_out === 1'bx) fail("netlist output unknown");
+      for (bit_index = 0; bit_index < OUT_W; bit_index = bit_index + 1) begin
+        if ((rtl_out[bit_index] === 1'b0 || rtl_out[bit_index] === 1'b1) &&
+            gate_out[bit_index] !== rtl_out[bit_index]) begin
+          if (errors < 20)
+            $display(
+                "ERROR: output bit %0d netlist %b RTL %b",
+                bit_index,
+                gate_out[bit_index],
+                rtl_out[bit_index]
+            );
+          errors = errors + 1;
+        end
+      end
+      if (psel && penable && !pwrite && gate_out[0] === 1'b1) begin
+        if (^gate_prdata === 1'bx) fail("prdata unknown on a read");
+        if (gate_prdata !== rtl_prdata) fail("prdata differs from the RTL");
+      end
+    end
+  end
+
+  // APB transfer, inputs change at the falling edge
+  reg [31:0] read_data;
+  task apb(input write, input [11:0] addr, input [31:0] data, input [3:0] strb);
+    begin
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      paddr = addr;
+      pwrite = write;
+      pwdata = write ? data : $random(seed);
+      pstrb = write ? strb : 4'd0;
+      pprot = $random(seed);
+      @(negedge clk);
+      penable = 1'b1;
+      @(posedge clk);
+      while (gate_out[0] !== 1'b1) @(posedge clk);
+      read_data = gate_prdata;
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+  endtask
+
+  task expect_read(input [11:0] addr, input [31:0] want);
+    begin
+      apb(1'b0, addr, 32'd0, 4'd0);
+      if (read_data !== want) begin
+        $display("ERROR: 0x%03x reads 0x%08x, expected 0x%08x", addr, read_data, want);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // Random status inputs, as the datapath would move them
+  task shake_status;
+    begin
+      sts_oof = $random(seed);
+      sts_lof = $random(seed);
+      sts_oom = $random(seed);
+      sts_sd = $random(seed);
+      sts_sf = $random(seed);
+      sts_tx_underrun = $random(seed);
+      sts_flip_oob = $random(seed);
+      sts_fec_mode_tx = $random(seed);
+      sts_fec_mode_rx = $random(seed);
+      sts_fec_pending = $random(seed);
+      sts_inj_count = $random(seed);
+      sts_tx_discard = $random(seed);
+      sts_rs_corrected = $random(seed);
+      sts_rs_uncorrectable = $random(seed);
+      buf_pm_done = $random(seed);
+      buf_pm_done_decoded = $random(seed);
+      buf_pm_done_uncorr = $random(seed);
+      txf_info_valid = $random(seed);
+      txf_s_tvalid = $random(seed);
+      txf_s_tready = $random(seed);
+      pm_lat_valid = ($random(seed) & 15) == 0;
+      pm_latched = {8{$random(seed)}};
+    end
+  endtask
+
+  // Mapped offsets and a few unmapped ones
+  function [11:0] pick_address(input integer draw);
+    reg [5:0] index;
+    begin
+      index = draw[5:0];
+      if (index < 10) pick_address = {index[3:0], 2'b00};
+      else if (index < 26) pick_address = 12'h040 + {index - 6'd10, 2'b00};
+      else if (index < 32) pick_address = 12'h080 + {index - 6'd26, 2'b00};
+      else if (index < 40) pick_address = 12'h100 + {index - 6'd32, 2'b00};
+      else if (index < 44) pick_address = 12'h00C;
+      else pick_address = {draw[15:6], 2'b00};
+    end
+  endfunction
+
+  // Inputs are first set after time 0, because an always @(*) block of the RTL only runs
+  // when one of its inputs changes.
+  task drive_idle;
+    begin
+      rst_n = 1'b0;
+      presetn = 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
+      paddr = 12'd0;
+      pwrite = 1'b0;
+      pwdata = 32'd0;
+      pstrb = 4'd0;
+      pprot = 3'd0;
+      sts_oof = 1'b1;
+      sts_lof = 1'b0;
+      sts_oom = 1'b1;
+      sts_sd = 1'b0;
+      sts_sf = 1'b0;
+      sts_tx_underrun = 1'b0;
+      sts_flip_oob = 1'b0;
+      sts_fec_mode_tx = 1'b0;
+      sts_fec_mode_rx = 1'b0;
+      sts_fec_pending = 1'b0;
+      sts_inj_count = 32'd0;
+      sts_tx_discard = 16'd0;
+      sts_rs_corrected = 32'd0;
+      sts_rs_uncorrectable = 32'd0;
+      buf_pm_done = 1'b0;
+      buf_pm_done_decoded = 1'b1;
+      buf_pm_done_uncorr = 1'b0;
+      txf_info_valid = 1'b0;
+      txf_s_tvalid = 1'b0;
+      txf_s_tready = 1'b1;
+      pm_lat_valid = 1'b0;
+      pm_latched = {PM_REGS * 32{1'b0}};
+    end
+  endtask
+
+  integer transfer;
+  integer draw;
+  initial begin
+    #1 drive_idle;
+    repeat (3) @(negedge clk);
+    checking = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    repeat (SETTLE) @(negedge clk);
+
+    expect_read(ID, ID_VALUE);
+    expect_read(FEC_CTRL, FEC_CTRL_RESET);
+    expect_read(SD_THR, SD_RESET);
+    expect_read(SF_THR, SF_RESET);
+    expect_read(LOOP_CTRL, 32'd0);
+    apb(1'b1, SCRATCH, 32'hA5C3_0F96, 4'hF);
+    expect_read(SCRATCH, 32'hA5C3_0F96);
+
+    // LOF interrupt raised, seen on irq and cleared by its W1C bit
+    apb(1'b1, INT_STATUS, 32'h1FFF, 4'hF);
+    apb(1'b1, INT_ENABLE, 32'h0000_0002, 4'hF);
+    sts_lof = 1'b1;
+    repeat (4) @(negedge clk);
+    if (gate_out[2] !== 1'b1) fail("irq low with LOF raised and enabled");
+    sts_lof = 1'b0;
+    expect_read(INT_STATUS, 32'h0000_0002);
+    apb(1'b1, INT_STATUS, 32'h0000_0002, 4'hF);
+    repeat (2) @(negedge clk);
+    if (gate_out[2] !== 1'b0) fail("irq high after the LOF clear");
+
+    // Random traffic, with each reset pulsed alone and then both together
+    for (transfer = 0; transfer < TRANSFERS; transfer = transfer + 1) begin
+      draw = $random(seed);
+      shake_status;
+      apb(draw[16], pick_address(draw), $random(seed), $random(seed));
+      if (transfer == TRANSFERS / 4 || transfer == TRANSFERS / 2 ||
+          transfer == 3 * TRANSFERS / 4) begin
+        @(negedge clk);
+        if (transfer != TRANSFERS / 2) rst_n = 1'b0;
+        if (transfer != TRANSFERS / 4) presetn = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n   = 1'b1;
+        presetn = 1'b1;
+        repeat (SETTLE) @(negedge clk);
+      end
+    end
+
+    if (compares == 0) fail("no compares");
+    if (errors == 0) $display("PASS: gls csr (%0d cycles, %0d compares)", cycle, compares);
+    else $display("FAIL: gls csr (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
