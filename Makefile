@@ -42,6 +42,15 @@ endif
 # is compiled without optimization (Verilator's slow-path code already is)
 VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
 
+# Loops of more than eight passes stay rolled in the testbenches of the large units (the top builds do
+# the same, see dv/top/top.mk). The 16-lane and 30-bit loops of cgf_rs, cgf_itr and cgf_rvt would
+# otherwise be written out into long flat functions that dominate their compile time.
+VERILATOR_UNROLL := --unroll-count 8
+
+# Plusargs added to every unit testbench run. The mutant run gives +first_fail, which stops a
+# testbench at its first failed check.
+UNIT_PLUSARGS ?=
+
 .PHONY: all ci lint lint-term lint-regen lint-format test elab formal mutants coverage clean
 all: ci
 
@@ -83,11 +92,47 @@ lint-regen:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(INC) $(VLT_WAIVERS) -f $(REGEN_F) --top-module cgf_regen_top
 	$(SLANG) -q $(INC) -f $(REGEN_F) --top cgf_regen_top
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/term.log -p 'read_slang $(INC) -f $(TERM_F) --top cgf_term_top; script syn/elab_check.ys'
-	$(YOSYS) -q -l $(BUILD)/elab/regen.log -p 'read_slang $(INC) -f $(REGEN_F) --top cgf_regen_top; script syn/elab_check.ys'
+# Elaboration check in three levels. Every unit of cgf_core is elaborated and checked on its own,
+# then cgf_core with each unit replaced by the unit's paths from inputs to outputs, and then each
+# top with the core replaced the same way. A loop through a unit or the core is found one level
+# up. The units and the core are elaborated at their defaults, so an instance that gives
+# CGF_LOF_FRAMES another value fails the check.
+ELAB_OUT := $(BUILD)/elab
+ELAB_UNITS := cgf_rxa cgf_syn cgf_itr cgf_bch cgf_rvt cgf_buf cgf_csr_loop cgf_pm cgf_txf cgf_enc \
+	cgf_rs cgf_csr
+ELAB_SRCS := $(RTL_V_FILES) $(wildcard rtl/include/*.vh rtl/*/*.vh rtl/*.f rtl/*/*.f) \
+	syn/elab_check.ys syn/elab_comb.ys syn/elab_loops.ys
+ELAB_DEFAULTS := select -assert-none t:cgf_* r:CGF_LOF_FRAMES %i r:CGF_LOF_FRAMES=2568 %d
+
+# read_slang gives a black box every parameter of its module, which the path modules do not take
+ELAB_STRIP := awk '/^  cell \\cgf_/ { unit = 1 } /^  end$$/ { unit = 0 } !(unit && /^    parameter /)'
+
+# One level around black boxes: $(1) name, $(2) read_slang arguments, $(3) path modules of the
+# black boxes, $(4) commands after the checks
+define elab_level
+	$(YOSYS) -q -l $(ELAB_OUT)/$(1).log -p 'read_slang $(INC) $(2); $(ELAB_DEFAULTS); write_rtlil $(ELAB_OUT)/$(1).glue.il'
+	$(ELAB_STRIP) $(ELAB_OUT)/$(1).glue.il > $(ELAB_OUT)/$(1).bare.il
+	$(YOSYS) -q -l $(ELAB_OUT)/$(1).check.log \
+		-p 'read_rtlil $(ELAB_OUT)/$(1).bare.il $(3); script syn/elab_check.ys; script syn/elab_loops.ys; $(4)'
+endef
+
+elab: $(ELAB_OUT)/cgf_term_top.done $(ELAB_OUT)/cgf_regen_top.done
 	@echo "elab: passed"
+
+$(ELAB_OUT)/%.il: $(ELAB_SRCS)
+	@mkdir -p $(ELAB_OUT)
+	$(YOSYS) -q -l $(ELAB_OUT)/$*.log -p 'read_slang $(INC) -f rtl/cgf_core.f --top $*; script syn/elab_check.ys; script syn/elab_comb.ys; write_rtlil $@'
+
+$(ELAB_OUT)/cgf_core.il: $(ELAB_UNITS:%=$(ELAB_OUT)/%.il)
+	$(call elab_level,cgf_core,-f rtl/cgf_core.f --top cgf_core $(ELAB_UNITS:%=--blackboxed-module %),$^,script syn/elab_comb.ys; write_rtlil $@)
+
+$(ELAB_OUT)/cgf_term_top.done: $(ELAB_OUT)/cgf_core.il
+	$(call elab_level,cgf_term_top,-f $(TERM_F) --top cgf_term_top --blackboxed-module cgf_core,$<)
+	@touch $@
+
+$(ELAB_OUT)/cgf_regen_top.done: $(ELAB_OUT)/cgf_core.il
+	$(call elab_level,cgf_regen_top,-f $(REGEN_F) --top cgf_regen_top --blackboxed-module cgf_core,$<)
+	@touch $@
 
 mutants:
 	scripts/mutants_run.sh $(MUTANT_UNITS)

@@ -38,6 +38,20 @@ MODEL_CASES := $(MODEL_CASE_DIR)/top_dead_4x4.txt=flagged,flagged \
 	$(MODEL_CASE_DIR)/top_revert_4err.txt=corrected,flagged \
 	$(MODEL_CASE_DIR)/top_dead_4x4_mixed.txt=flagged,wrong_codeword
 
+# The model with its DPI layer as a library for the unit testbenches. Each unit build used to
+# compile these sources again at its own optimization level, mostly -O0.
+MODEL_DPI_LIB := $(MODEL_BUILD)/libcgf_model_dpi.a
+MODEL_DPI_OBJS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/dpi_lib/%.o,$(MODEL_DPI_SRCS))
+MODEL_SVDPI := -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+$(MODEL_BUILD)/dpi_lib/%.o: $(MODEL_DIR)/%.c $(MODEL_HDRS) $(MODEL_DIR)/cgf_model_dpi.h
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(MODEL_SVDPI) -c -o $@ $<
+
+$(MODEL_DPI_LIB): $(MODEL_DPI_OBJS)
+	rm -f $@
+	ar rcs $@ $^
+
 $(MODEL_BUILD)/libcgf_model.so: $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SRCS) -lm

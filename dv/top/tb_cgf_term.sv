@@ -174,9 +174,14 @@ module tb_cgf_term;
   // Register reset alone at this transmit line word, rst_n and presetn together at reset_word, and
   // the line loopback from the start
   longint preset_word = -1;
+  // A second register reset alone at this transmit line word, after the first
+  longint preset_word_b = -1;
   bit both_resets = 1'b0;
   bit line_loop = 1'b0;
   bit client_loop = 1'b0;
+  // A far end already running RS feeds rx_line instead of our own transmitter, so the receiver joins RS
+  // on the d = 63 announcement of its first agreed block
+  bit far_rs = 1'b0;
   bit mode_reset = 1'b0;
   // reset_word counts receive line words, and the modes the datapath holds through rst_n alone
   bit reset_rx = 1'b0;
@@ -427,6 +432,7 @@ module tb_cgf_term;
                   preset_word);
     void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("offset=%d", offset));
+    void'($value$plusargs("preset_word_b=%d", preset_word_b));
     void'($value$plusargs("pattern_base=%d", pattern_base));
     if ($value$plusargs("case=%s", text)) case_file = text;
     if ($value$plusargs("line_case=%s", text)) line_case_file = text;
@@ -443,6 +449,7 @@ module tb_cgf_term;
     both_resets = $test$plusargs("both_resets");
     line_loop = $test$plusargs("line_loop");
     client_loop = $test$plusargs("client_loop");
+    far_rs = $test$plusargs("far_rs");
     mode_reset = $test$plusargs("mode_reset");
     reset_rx = $test$plusargs("reset_rx");
     void'($value$plusargs("expect_flagged=%d", expect_flagged));
@@ -458,7 +465,7 @@ module tb_cgf_term;
     jitter_stretch = $test$plusargs("jitter_stretch");
     void'($value$plusargs("print_limit=%d", print_limit));
     read_fec_args();
-    fec_tally = commit_block[0] >= 0;
+    fec_tally = commit_block[0] >= 0 || far_rs;
     if (offset < 0 || offset > 511) $fatal(1, "FAIL: offset %0d outside 0..511", offset);
     if (jitter > CGF_JITTER) $fatal(1, "FAIL: jitter %0d above CGF_JITTER", jitter);
     if (!$value$plusargs("watchdog=%d", watchdog))
@@ -656,13 +663,15 @@ module tb_cgf_term;
       raw_words++;
     end
     link.push_back(hit);
-    pm_received.push_back(hit);
+    if (far_rs) cgf_top_pm_push(pm_errors, line, hit);
+    else pm_received.push_back(hit);
   endtask
 
   // Client loopback state: the far-end transmitter, the receive words in output order and the
   // place in them of the next word the framer must take
   chandle far_tx = null;
   longint far_slot = 0;
+  int far_block_mode[longint];
   bit [512:0] rx_history[$];
   longint rx_history_base = 0;
   longint loop_next = -1;
@@ -671,13 +680,17 @@ module tb_cgf_term;
 
   function automatic bit [511:0] far_line();
     bit [511:0] line;
-    if (far_tx == null) far_tx = cgf_dpi_tx_new();
+    if (far_tx == null) begin
+      far_tx = cgf_dpi_tx_new();
+      if (far_rs) cgf_dpi_tx_hold(far_tx, 1);
+    end
     while (cgf_dpi_tx_pop(far_tx, line) == 0) begin
       bit [511:0] word = client_word(seed + 404, far_slot);
       int slot = int'(far_slot % CGF_FRAME_INFO_WORDS);
       void'(cgf_dpi_tx_push(far_tx, word, slot == 0));
+      if (far_slot % CGF_BLK_INFO_WORDS == 0) far_block_mode[far_slot/CGF_BLK_INFO_WORDS] = cgf_dpi_tx_mode(far_tx);
       if (slot == 0) word[511-:56] = {CGF_FAS, 8'(far_slot / CGF_FRAME_INFO_WORDS)};
-      if (slot == 0) word[CGF_WORD-1-8*CGF_ANN_BYTE-:8] = 8'h3F;
+      if (slot == 0) word[CGF_WORD-1-8*CGF_ANN_BYTE-:8] = 8'(cgf_dpi_tx_announce(far_tx));
       sent_data[far_slot] = word;
       far_slot++;
     end
@@ -750,7 +763,7 @@ module tb_cgf_term;
       fec_tx_pushed(tx_slot);
       if (slot == 0) word[511-:56] = {CGF_FAS, 8'(tx_slot / CGF_FRAME_INFO_WORDS)};
       if (slot == 0) word[CGF_WORD-1-8*CGF_ANN_BYTE-:8] = 8'(ann_sent[tx_slot/CGF_FRAME_INFO_WORDS]);
-      sent_data[tx_slot] = word;
+      if (!far_rs) sent_data[tx_slot] = word;
       tx_slot++;
     end
 
@@ -790,7 +803,7 @@ module tb_cgf_term;
       end
       dut_tx_words.push_back(tx_line_data);
       inj_expect.push_back(inj_word());
-      channel_word(client_loop ? far_line() : tx_line_data);
+      channel_word(client_loop || far_rs ? far_line() : tx_line_data);
       if (line_loop) loop_rx(cycle);
       tx_words++;
       tx_answered++;
@@ -1308,8 +1321,10 @@ module tb_cgf_term;
       int vote_mode;
       int vote_dist;
       int vote_count;
+      int sent_mode;
       cfg_fec_bypass <= bypass_of(block + 1);
       if (block < 2) return;
+      sent_mode = far_rs ? far_block_mode[block] : tx_block_mode[block];
       if (cgf_dpi_rx_block_status(
               model_rx,
               int'(block),
@@ -1322,22 +1337,19 @@ module tb_cgf_term;
               vote_count
           ) != 0)
         fail($sformatf("model has no status for received block %0d", block));
-      if (mode != tx_block_mode[block])
-        fail($sformatf(
-             "model receiver in mode %0d on block %0d, sent in mode %0d",
-             mode,
-             block,
-             tx_block_mode[block]
-             ), 1'b1);
+      if (mode != sent_mode)
+        fail($sformatf("model receiver in mode %0d on block %0d, sent in mode %0d", mode, block, sent_mode), 1'b1);
       if (sts_fec_mode_rx != 1'(mode))
         fail($sformatf(
              "rx block %0d: sts_fec_mode_rx %0b, model mode %0d", block, sts_fec_mode_rx, mode));
-      if (block > 2 && mode != rx_mode_last) begin
+      // A join can already have switched at block 1, before the first of these checks
+      if ((block > 2 || far_rs) && mode != rx_mode_last) begin
+        int switch_block = far_rs && block_mode(block - 1) == mode ? int'(block) - 1 : int'(block);
         int_event(10, fec_check_prev, cycle + INT_SLACK);
-        if (mode == 1 && first_rs_block < 0) first_rs_block = block;
+        if (mode == 1 && first_rs_block < 0) first_rs_block = switch_block;
         rx_switches++;
         $display("%s receiver switched to mode %0d at block %0d (sent in mode %0d from block %0d)",
-                 test_name, mode, block, tx_block_mode[block], block);
+                 test_name, mode, switch_block, sent_mode, far_rs ? 0 : block);
       end
       rx_mode_last = mode;
       fec_check_prev = cycle;
@@ -2598,6 +2610,16 @@ module tb_cgf_term;
         void'(apb_push(1'b1, REG_SCRATCH, SCRATCH_VALUE));
         if (line_loop) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h1));
         if (client_loop) void'(apb_push(1'b1, REG_LOOP_CTRL, 32'h2));
+      end
+
+      // The reads after the first register reset are checked before the second one takes their place
+      if (preset_release >= 0 && preset_word_b >= 0 && tx_words == preset_word_b) begin
+        check_read(after_preset_tag, 32'h0, "SCRATCH in the first cycle after the first presetn");
+        check_read(id_tag, ID_VALUE, "ID after the first presetn");
+        preset_word = preset_word_b;
+        preset_word_b = -1;
+        preset_cycle = -1;
+        preset_release = -1;
       end
 
       // Register reset alone in mid-traffic, with reads queued for the first cycle after release

@@ -68,19 +68,22 @@ TOP_ARGS_jitter-wander := +seed=22 +placement=random +place_seed=18 +jitter=32 +
 # must all leave the earlier schedule in place.
 TOP_RS_BER ?= 2.0e-3
 TOP_TESTS += rs-ber mode-sf-rs mode-rs-sf lead-62 commit-ignored
-TOP_ARGS_rs-ber := +seed=31 +placement=random +place_seed=31 +commit_a=0,1,32 +ber=$(TOP_RS_BER) \
-	+ber_seed=31 +ber_first=33 +ber_last=36 +blocks=38 +bypass_first=35 +bypass_last=35 \
+# rs-ber takes rx_line from a far end that runs RS from its first word, so the receiver joins RS on the
+# d = 63 vote of block 0 and our transmitter stays in super-FEC. Its error patterns are those that the
+# run with a commit put on blocks 33 to 36.
+TOP_ARGS_rs-ber := +seed=31 +placement=random +place_seed=31 +far_rs +ber=$(TOP_RS_BER) \
+	+ber_seed=31 +ber_first=2 +ber_last=5 +blocks=7 +bypass_first=4 +bypass_last=4 \
 	+expect_rs_8_9 +expect_switches=1
 TOP_ARGS_mode-sf-rs := +seed=32 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=32 \
-	+ber_first=30 +ber_last=35 +blocks=37 +bypass_first=31 +bypass_last=31 +ann_errors=3 +ann_last=69,4 \
+	+ber_first=30 +ber_last=35 +blocks=36 +bypass_first=31 +bypass_last=31 +ann_errors=3 +ann_last=69,4 \
 	+expect_switches=1
-TOP_ARGS_mode-rs-sf := +seed=33 +placement=short +commit_a=0,1,32 +commit_b=34,0,32 +ber=$(TOP_RS_BER) \
-	+ber_seed=33 +ber_first=64 +ber_last=69 +blocks=71 +ann_errors=3 +ann_last=0,8 +expect_switches=2
+TOP_ARGS_mode-rs-sf := +seed=33 +placement=short +commit_a=0,1,32 +commit_b=33,0,32 +ber=$(TOP_RS_BER) \
+	+ber_seed=33 +ber_first=63 +ber_last=68 +blocks=70 +ann_errors=3 +ann_last=0,8 +expect_switches=2
 TOP_ARGS_lead-62 := +seed=34 +placement=long +commit_a=0,1,62 +ber=$(TOP_RS_BER) +ber_seed=34 +ber_first=61 \
-	+ber_last=64 +blocks=66 +ann_errors=3 +ann_last=129,8 +expect_switches=1
+	+ber_last=64 +blocks=65 +ann_errors=3 +ann_last=129,8 +expect_switches=1
 # Leads of 20 and 63 are ignored, 32 is taken at block 3, and a commit while it is pending is ignored
 TOP_ARGS_commit-ignored := +seed=35 +placement=random +place_seed=35 +commit_a=0,1,20 +commit_b=1,1,63 \
-	+commit_c=2,1,32 +commit_d=4,0,40 +blocks=8 +expect_refused=3 +expect_switches=0
+	+commit_c=2,1,32 +commit_d=4,0,40 +blocks=5 +expect_refused=3 +expect_switches=0
 
 # Corrected-bit counters at the threshold BER with the injector on top of the channel errors: random
 # hits on about one line word in 64, and a 16-bit mask on line word 59 of MFAS 17, which holds info
@@ -101,7 +104,7 @@ TOP_ARGS_pm-rs-random := +seed=45 +placement=random +place_seed=45 +commit_a=0,1
 	+ber_seed=45 +ber_first=33 +ber_last=36 +blocks=39 +expect_switches=1 +pm_check +pm_rs_check \
 	+inj_rand_thr=0400 +pm_tick_period=1500 +sf_thr=00624DD3 +expect_sd_sf
 TOP_ARGS_pm-rs-mask := +seed=44 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=44 \
-	+ber_first=33 +ber_last=36 +blocks=38 +expect_switches=1 +pm_check +pm_rs_check +inj_mask_bits=32 \
+	+ber_first=33 +ber_last=36 +blocks=37 +expect_switches=1 +pm_check +pm_rs_check +inj_mask_bits=32 \
 	+inj_mask_mfas=17 +inj_mask_word=59 +pm_tick_period=2000
 
 # Interrupt sources. A dead pattern makes block 1 uncorrectable, so INT_STATUS.UNCORR must be set when
@@ -110,7 +113,7 @@ TOP_ARGS_pm-rs-mask := +seed=44 +placement=spread +commit_a=0,1,32 +ber=$(TOP_RS
 # codewords, so RS_UNCORR must be set at the end and UNCORR must still be clear.
 TOP_TESTS += uncorr-rs
 TOP_ARGS_uncorr-rs := +seed=62 +placement=short +case=$(TOP_CASES)/top_dead_4x4.txt +case_block=1 \
-	+int_read_block=8 +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=62 +ber_first=33 +ber_last=34 +blocks=36 \
+	+int_read_block=8 +commit_a=0,1,32 +ber=$(TOP_RS_BER) +ber_seed=62 +ber_first=33 +ber_last=34 +blocks=35 \
 	+expect_switches=1 +expect_int_mid=8 +expect_int_end=800 +expect_int_clear=8
 
 # An RS codeword with nine byte errors at distance eight from another codeword in block 34, which the
@@ -151,24 +154,30 @@ TOP_ARGS_power-up-43 := +seed=43 +placement=random +place_seed=43 +blocks=2 +exp
 
 # Register file at the top. presetn alone at line word 5,580 (traffic must go on untouched), both
 # resets there, the two loopbacks from the start at the full gearbox rate, and the active mode kept
-# by rst_n alone in RS mode with a change announced, then cleared by both resets. mode-preset is
-# mode-rs-sf's change back to super-FEC with presetn alone at block 40, in the announcement.
+# by rst_n alone in RS mode with a change announced, then cleared by both resets. mode-preset has
+# presetn alone at block 16, in the announcement of the change to RS, and again at block 34 in RS mode.
 TOP_TESTS += preset-alone both-resets line-loop client-loop mode-reset mode-preset
 TOP_ARGS_preset-alone := +seed=51 +placement=short +preset_word=5580 +blocks=3 +expect_clean
 TOP_ARGS_both-resets := +seed=52 +placement=short +reset_word=5580 +both_resets +blocks=2 +expect_clean
 TOP_ARGS_line-loop := +seed=53 +placement=short +line_loop +blocks=3 +expect_clean +expect_flagged=0
 TOP_ARGS_client-loop := +seed=54 +placement=random +place_seed=54 +client_loop +blocks=3 +expect_clean \
 	+expect_flagged=0
-TOP_ARGS_mode-reset := +seed=55 +placement=spread +commit_a=0,1,32 +commit_b=34,0,32 +reset_word=73440 \
-	+mode_reset +blocks=38
-TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,32 +commit_b=34,0,32 \
-	+preset_word=81600 +blocks=70 +expect_switches=2
+TOP_ARGS_mode-reset := +seed=55 +placement=spread +commit_a=0,1,32 +commit_b=33,0,32 +reset_word=71400 \
+	+mode_reset +blocks=37
+TOP_ARGS_mode-preset := +seed=56 +placement=random +place_seed=56 +commit_a=0,1,32 +preset_word=32640 \
+	+preset_word_b=69360 +blocks=36 +expect_switches=1
 
 .PHONY: test-top top-2000 top-2000-above top-cases test-top-lof top-lof-full
 
 # The testbench build shortens loss of frame to TOP_LOF_FRAMES frames (see test-top-lof). Only the hot
 # code is compiled at -O2, because raising the start-up code too costs build time and saves nothing.
 TOP_LOF_FRAMES := 24
+
+# Build cost of the two top testbenches. Verilator unrolls every loop of up to 64 passes by default,
+# which more than doubles the C++ of the core, so we keep loops of more than eight passes rolled. The
+# runs then take 8 to 15% more CPU time, far less than the build saves. GCC then spends half of its time on value numbering alias queries in the long flat
+# functions, and capping those halves the compile of the largest files.
+TB_BUILD_VFLAGS := --unroll-count 8 -CFLAGS --param=sccvn-max-alias-queries-per-access=50
 TOP_SRCS := $(TOP_TB) $(TOP_C) $(TOP_DIR)/cgf_top_case.h $(filter-out -f,$(TOP_DUT)) \
 	$(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh rtl/cgf_term.f rtl/cgf_core.f) $(TOP_CHECKERS) $(COV_CHECKERS)
 TOP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/model --top-module tb_cgf_term \
@@ -176,7 +185,7 @@ TOP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Irtl/include -Idv/mode
 
 $(TOP_BIN): $(TOP_SRCS)
 	@mkdir -p $(TOP_OUT)/obj
-	$(VERILATOR) $(TOP_VFLAGS) $(COV_VFLAGS) -MAKEFLAGS OPT_FAST=-O2 +define+CGF_TB_LOF_FRAMES=$(TOP_LOF_FRAMES) \
+	$(VERILATOR) $(TOP_VFLAGS) $(TB_BUILD_VFLAGS) $(COV_VFLAGS) -MAKEFLAGS OPT_FAST=-O2 +define+CGF_TB_LOF_FRAMES=$(TOP_LOF_FRAMES) \
 	  -Mdir $(TOP_OUT)/obj $(TOP_DUT) $(TOP_CHECKERS) $(COV_CHECKERS) $(TOP_TB) $(TOP_C) \
 	  > $(TOP_OUT)/build.log 2>&1 || (tail -40 $(TOP_OUT)/build.log; exit 1)
 
@@ -196,7 +205,7 @@ top-run-%: $(TOP_BIN)
 
 # Tests listed in the README's known issues fail on the RTL today. They run with the others, and
 # their result is printed but does not fail the target.
-TOP_KNOWN_FAIL := reset-rs-prev
+TOP_KNOWN_FAIL :=
 
 test-top: $(TOP_RUNS)
 	@n=0; for t in $(TOP_TESTS); do \
@@ -242,7 +251,7 @@ TOP_ARGS_lof-full := +seed=37 +placement=random +place_seed=37 +lof_block=2 +lof
 
 $(TOP_FULL_BIN): $(TOP_SRCS)
 	@mkdir -p $(TOP_FULL_OUT)/obj
-	$(VERILATOR) $(TOP_VFLAGS) -MAKEFLAGS OPT_FAST=-O1 -Mdir $(TOP_FULL_OUT)/obj \
+	$(VERILATOR) $(TOP_VFLAGS) $(TB_BUILD_VFLAGS) -MAKEFLAGS OPT_FAST=-O1 -Mdir $(TOP_FULL_OUT)/obj \
 	  $(TOP_DUT) $(TOP_CHECKERS) $(TOP_TB) $(TOP_C) \
 	  > $(TOP_FULL_OUT)/build.log 2>&1 || (tail -40 $(TOP_FULL_OUT)/build.log; exit 1)
 

@@ -9,8 +9,6 @@ BCH_DIR := dv/unit/bch
 BCH_OUT := $(BUILD)/bch
 BCH_RTL := $(shell cat rtl/bch/cgf_bch.f)
 BCH_TB := dv/checkers/cgf_bch_chk.sv $(BCH_DIR)/tb_bch.sv $(BCH_DIR)/bch_ref.c
-BCH_MODEL_SRC := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c \
-	cgf_model_dpi.c)
 BCH_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_bch $(VERILATOR_UNIT_OPT)
 
@@ -24,19 +22,19 @@ $(BCH_OUT)/small/Vtb_bch: $(BCH_RTL) $(BCH_TB) rtl/include/*.vh
 	$(VERILATOR) $(BCH_VFLAGS) +define+CGF_SMALL -Mdir $(BCH_OUT)/small $(BCH_RTL) $(BCH_TB)
 
 # The full-size build also compares every component with the C reference model
-$(BCH_OUT)/full/Vtb_bch: $(BCH_RTL) $(BCH_TB) rtl/include/*.vh $(BCH_MODEL_SRC) dv/model/*.h \
+$(BCH_OUT)/full/Vtb_bch: $(BCH_RTL) $(BCH_TB) rtl/include/*.vh $(MODEL_DPI_LIB) dv/model/*.h \
 		dv/model/cgf_model_dpi.svh
 	@mkdir -p $(BCH_OUT)/full
 	$(VERILATOR) $(BCH_VFLAGS) -Idv/model -CFLAGS -I$(CURDIR)/dv/model -Mdir $(BCH_OUT)/full \
-		$(BCH_RTL) $(BCH_TB) $(BCH_MODEL_SRC)
+		$(BCH_RTL) $(BCH_TB) $(CURDIR)/$(MODEL_DPI_LIB)
 
 COV_FILES += $(COV_DIR)/bch-small.dat $(COV_DIR)/bch-full.dat
 
 test-bch-small: $(BCH_OUT)/small/Vtb_bch
-	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2 $(call cov_run,bch-small)
+	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,bch-small)
 
 test-bch-full: $(BCH_OUT)/full/Vtb_bch
-	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2 $(call cov_run,bch-full)
+	$< +seed=1 +verilator+seed+1 +verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,bch-full)
 
 # Icarus starts every flop at X, which Verilator cannot show
 test-bch-xprop: $(BCH_RTL) $(BCH_DIR)/tb_bch_xprop.v

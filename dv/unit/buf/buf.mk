@@ -3,7 +3,7 @@ BUF_BUILD := $(BUILD)/buf
 BUF_RTL := $(shell cat rtl/buf/cgf_buf.f)
 BUF_TB := dv/checkers/cgf_buf_chk.sv dv/unit/buf/tb_buf.sv
 BUF_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-	--x-assign unique --x-initial unique --top-module tb_buf -CFLAGS -O2
+	--x-assign unique --x-initial unique --top-module tb_buf -MAKEFLAGS OPT_FAST=-O2
 
 # Seed, gearbox placement and scenario of each run
 BUF_RUNS := 1:spread: 2:bunched: 3:random: 4:spread:+reset 5:bunched:+resync
@@ -31,7 +31,7 @@ define buf_runs
 		log=$(dir $(1))run_$$seed.log; \
 		echo "$(1) +seed=$$seed +gearbox=$$gearbox $$extra"; \
 		if ! $(1) +seed=$$seed +gearbox=$$gearbox $$extra +blocks=6 \
-			+verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_run,$(3:test-%=%)-$$seed) > $$log 2>&1; then \
+			+verilator+seed+$$seed +verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,$(3:test-%=%)-$$seed) > $$log 2>&1; then \
 			tail -n 30 $$log; echo "$(3): FAIL (seed $$seed)"; exit 1; fi; \
 		grep '^tb_buf\|^cgf_buf_chk' $$log; \
 		grep -q '^PASS tb_buf' $$log || { tail -n 30 $$log; echo "$(3): FAIL (seed $$seed)"; exit 1; }; \
@@ -39,7 +39,7 @@ define buf_runs
 	done
 endef
 
-test-buf: $(BUF_BUILD)/tb_buf test-buf-small
+test-buf: test-buf-small $(BUF_BUILD)/tb_buf
 	$(call buf_runs,$(BUF_BUILD)/tb_buf,$(BUF_RUNS),test-buf)
 	@echo "test-buf: PASS"
 

@@ -25,11 +25,11 @@ $(BUILD)/csr_loop/Vtb_cgf_csr_loop: $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.
 # The register header is compiled on its own so that it cannot rot
 test-csr: $(BUILD)/csr/Vtb_cgf_csr $(BUILD)/csr_loop/Vtb_cgf_csr_loop
 	gcc -fsyntax-only -Wall -Wextra -Werror -x c sw/cgf_regs.h
-	$(BUILD)/csr/Vtb_cgf_csr +verilator+rand+reset+2 +verilator+seed+5 $(call cov_run,csr) > $(BUILD)/csr/test.log 2>&1 \
+	$(BUILD)/csr/Vtb_cgf_csr +verilator+rand+reset+2 +verilator+seed+5 $(UNIT_PLUSARGS) $(call cov_run,csr) > $(BUILD)/csr/test.log 2>&1 \
 	  || { tail -30 $(BUILD)/csr/test.log; echo "test-csr: FAIL"; exit 1; }
 	@grep -q '^PASS' $(BUILD)/csr/test.log || { tail -30 $(BUILD)/csr/test.log; echo "test-csr: FAIL (no PASS line)"; exit 1; }
 	@grep -E '^(PASS|ERROR)' $(BUILD)/csr/test.log
-	$(BUILD)/csr_loop/Vtb_cgf_csr_loop +verilator+rand+reset+2 +verilator+seed+6 $(call cov_run,csr-loop) > $(BUILD)/csr_loop/test.log 2>&1 \
+	$(BUILD)/csr_loop/Vtb_cgf_csr_loop +verilator+rand+reset+2 +verilator+seed+6 $(UNIT_PLUSARGS) $(call cov_run,csr-loop) > $(BUILD)/csr_loop/test.log 2>&1 \
 	  || { tail -30 $(BUILD)/csr_loop/test.log; echo "test-csr: FAIL (loop)"; exit 1; }
 	@grep -q '^PASS' $(BUILD)/csr_loop/test.log || { tail -30 $(BUILD)/csr_loop/test.log; echo "test-csr: FAIL (loop, no PASS line)"; exit 1; }
 	@grep -E '^(PASS|ERROR|csr loop)' $(BUILD)/csr_loop/test.log

@@ -100,6 +100,14 @@ module tb_cgf_csr;
   logic [PM_REGS*32-1:0] pm_latched = '0;
 
   int errors = 0;
+
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_cgf_csr: stopped at the first failed check");
   longint cycle = 0;
 
   initial forever #1 clk = ~clk;

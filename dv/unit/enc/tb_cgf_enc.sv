@@ -59,6 +59,14 @@ module tb_cgf_enc;
   );
 
   int errors = 0;
+
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_cgf_enc: stopped at the first failed check");
   int blocks_checked = 0;
   longint cycle = 0;
 

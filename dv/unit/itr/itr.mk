@@ -11,9 +11,8 @@ ITR_DEFS := $(if $(ITR_BCH_SRC),+define+ITR_REAL_BCH)
 ITR_SEED ?= 1
 # The C model is compared at every half-pass boundary once it is in the tree, ITR_MODEL=0 leaves it out
 ITR_MODEL ?= $(if $(wildcard dv/model/cgf_model_dpi.c),1,0)
-ITR_MODEL_SRC := $(if $(filter 1,$(ITR_MODEL)),$(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c \
-	cgf_stream.c cgf_model_dpi.c))
-ITR_MODEL_FLAGS := $(if $(ITR_MODEL_SRC),+define+ITR_MODEL -Idv/model -CFLAGS "-I$(CURDIR)/dv/model")
+ITR_MODEL_LIB := $(if $(filter 1,$(ITR_MODEL)),$(MODEL_DPI_LIB))
+ITR_MODEL_FLAGS := $(if $(ITR_MODEL_LIB),+define+ITR_MODEL -Idv/model -CFLAGS "-I$(CURDIR)/dv/model")
 ITR_OUT := $(ITR_BUILD)/$(ITR_BCH)_model$(ITR_MODEL)
 
 # Shared include files carry constants for every unit, so unused ones are expected here
@@ -24,16 +23,17 @@ COV_FILES += $(COV_DIR)/itr.dat $(COV_DIR)/itr-small.dat
 LINT_TARGETS += lint-itr
 .PHONY: test-itr test-itr-small lint-itr
 
-$(ITR_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(ITR_MODEL_SRC) \
+# The full build at -O1 compiles in about two thirds of the time of the default -Os and runs as fast
+$(ITR_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(ITR_MODEL_LIB) \
 		$(wildcard rtl/include/*.vh rtl/itr/*.vh dv/model/*.h dv/model/*.svh)
 	@mkdir -p $(ITR_BUILD)
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique $(ITR_INC) $(ITR_DEFS) $(ITR_MODEL_FLAGS) \
-		--top-module tb_itr -Mdir $(ITR_OUT) -o tb_itr \
-		$(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC) $(ITR_MODEL_SRC)
+		--top-module tb_itr -Mdir $(ITR_OUT) -o tb_itr -MAKEFLAGS OPT_FAST=-O1 $(VERILATOR_UNROLL) \
+		$(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC) $(addprefix $(CURDIR)/,$(ITR_MODEL_LIB))
 
-test-itr: $(ITR_OUT)/tb_itr test-itr-small
-	$(ITR_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(call cov_run,itr) \
+test-itr: test-itr-small $(ITR_OUT)/tb_itr
+	$(ITR_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,itr) \
 		| tee $(ITR_OUT).log
 	@grep -q '^PASS tb_itr' $(ITR_OUT).log
 
@@ -46,10 +46,10 @@ $(ITR_SMALL_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(wildcard rtl/incl
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique $(ITR_INC) $(ITR_DEFS) +define+CGF_SMALL \
 		--top-module tb_itr -Mdir $(ITR_SMALL_OUT) -o tb_itr \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC)
+		$(VERILATOR_UNIT_OPT) $(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC)
 
 test-itr-small: $(ITR_SMALL_OUT)/tb_itr
-	$(ITR_SMALL_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(call cov_run,itr-small) \
+	$(ITR_SMALL_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,itr-small) \
 		| tee $(ITR_SMALL_OUT).log
 	@grep -q '^PASS tb_itr' $(ITR_SMALL_OUT).log
 

@@ -164,6 +164,14 @@ module tb_itr;
     end
   end
 
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_itr: stopped at the first failed check");
+
   // Error bitmap E, and E XOR flips as seen from the design and from the reference decode
   bit err_map[int];
   bit resid_rtl[int];

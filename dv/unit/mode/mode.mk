@@ -17,7 +17,7 @@ $(BUILD)/mode/Vtb_mode: $(MODE_RTL) dv/unit/mode/tb_mode.sv rtl/include/cgf_fram
 
 test-mode: $(BUILD)/mode/Vtb_mode
 	@set -e; for t in $(MODE_TESTS); do \
-	  $(BUILD)/mode/Vtb_mode +TEST=$${t%%:*} +SEED=$${t##*:} +verilator+rand+reset+2 +verilator+seed+$${t##*:} \
+	  $(BUILD)/mode/Vtb_mode +TEST=$${t%%:*} +SEED=$${t##*:} +verilator+rand+reset+2 +verilator+seed+$${t##*:} $(UNIT_PLUSARGS) \
 	    $(call cov_run,mode-$${t%%:*}-$${t##*:}) > $(BUILD)/mode/$${t%%:*}_$${t##*:}.log 2>&1 \
 	    || { tail -30 $(BUILD)/mode/$${t%%:*}_$${t##*:}.log; echo "test-mode: FAIL ($$t)"; exit 1; }; \
 	  grep -q '^PASS' $(BUILD)/mode/$${t%%:*}_$${t##*:}.log || { echo "test-mode: FAIL ($$t, no PASS line)"; exit 1; }; \

@@ -28,14 +28,14 @@ $(PM_BUILD)/tb_pm_rs: $(PM_RS_RTL) $(PM_RS_TB) $(wildcard rtl/include/*.vh)
 test-pm: $(PM_BUILD)/tb_pm $(PM_BUILD)/tb_pm_rs
 	@set -e; for seed in $(PM_SEEDS); do \
 		log=$(PM_BUILD)/run_$$seed.log; \
-		if ! $(PM_BUILD)/tb_pm +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+		if ! $(PM_BUILD)/tb_pm +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(UNIT_PLUSARGS) \
 			$(call cov_run,pm-$$seed) > $$log 2>&1; then \
 			tail -n 30 $$log; echo "test-pm: FAIL (seed $$seed)"; exit 1; fi; \
 		grep '^tb_pm\|^cgf_pm_chk' $$log; \
 		grep -q '^PASS: tb_pm' $$log || { tail -n 30 $$log; echo "test-pm: FAIL (seed $$seed)"; exit 1; }; \
 		grep '^PASS' $$log; \
 		log=$(PM_BUILD)/run_rs_$$seed.log; \
-		if ! $(PM_BUILD)/tb_pm_rs +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+		if ! $(PM_BUILD)/tb_pm_rs +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(UNIT_PLUSARGS) \
 			$(call cov_run,pm-rs-$$seed) > $$log 2>&1; then \
 			tail -n 30 $$log; echo "test-pm: FAIL (tb_pm_rs seed $$seed)"; exit 1; fi; \
 		grep '^tb_pm_rs' $$log; \

@@ -140,6 +140,14 @@ module tb_pm;
   int intervals = 60;
   longint watchdog = 6_000_000;
   int errors = 0;
+
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_pm: stopped at the first failed check");
   longint cycle = 0;
 
   // Blocks in flight per slot, and results due at the monitor's output

@@ -5,7 +5,6 @@ RVT_RTL := $(shell cat rtl/rvt/cgf_rvt.f)
 RVT_ITR_RTL := $(shell cat rtl/itr/cgf_itr.f)
 RVT_TB := dv/unit/itr/itr_tb_pkg.sv dv/unit/itr/itr_bch_model.sv dv/checkers/cgf_itr_chk.sv \
 	dv/checkers/cgf_rvt_chk.sv dv/unit/rvt/tb_rvt.sv
-RVT_MODEL_SRC := $(addprefix dv/model/,cgf_gf.c cgf_code.c cgf_dec.c cgf_rs.c cgf_stream.c cgf_model_dpi.c)
 RVT_SEED ?= 1
 # Seeded model blocks per BER
 RVT_BLOCKS ?= 2
@@ -17,16 +16,16 @@ COV_FILES += $(COV_DIR)/rvt.dat $(COV_DIR)/rvt-small.dat
 LINT_TARGETS += lint-rvt
 .PHONY: test-rvt test-rvt-small elab-rvt-small lint-rvt
 
-$(RVT_BUILD)/tb_rvt: $(RVT_RTL) $(RVT_ITR_RTL) $(RVT_TB) $(RVT_MODEL_SRC) \
+$(RVT_BUILD)/tb_rvt: $(RVT_RTL) $(RVT_ITR_RTL) $(RVT_TB) $(MODEL_DPI_LIB) \
 		$(wildcard rtl/include/*.vh rtl/itr/*.vh dv/model/*.h dv/model/*.svh)
 	@mkdir -p $(RVT_BUILD)
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique $(RVT_INC) -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
-		--top-module tb_rvt -Mdir $(RVT_BUILD)/obj -o ../tb_rvt \
-		$(RVT_TB) $(RVT_ITR_RTL) $(RVT_RTL) $(RVT_MODEL_SRC)
+		--top-module tb_rvt -Mdir $(RVT_BUILD)/obj -o ../tb_rvt -MAKEFLAGS OPT_FAST=-O1 $(VERILATOR_UNROLL) \
+		$(RVT_TB) $(RVT_ITR_RTL) $(RVT_RTL) $(CURDIR)/$(MODEL_DPI_LIB)
 
-test-rvt: $(RVT_BUILD)/tb_rvt test-rvt-small
-	$(RVT_BUILD)/tb_rvt +blocks=$(RVT_BLOCKS) +verilator+seed+$(RVT_SEED) +verilator+rand+reset+2 \
+test-rvt: test-rvt-small $(RVT_BUILD)/tb_rvt
+	$(RVT_BUILD)/tb_rvt +blocks=$(RVT_BLOCKS) +verilator+seed+$(RVT_SEED) +verilator+rand+reset+2 $(UNIT_PLUSARGS) \
 		$(call cov_run,rvt) | tee $(RVT_BUILD)/tb_rvt.log
 	@grep -q '^PASS tb_rvt' $(RVT_BUILD)/tb_rvt.log
 
@@ -42,7 +41,7 @@ $(RVT_BUILD)/small/tb_rvt_small: $(RVT_RTL) $(RVT_SMALL_TB) $(wildcard rtl/inclu
 
 test-rvt-small: $(RVT_BUILD)/small/tb_rvt_small elab-rvt-small
 	$(RVT_BUILD)/small/tb_rvt_small +seed=$(RVT_SEED) +verilator+seed+$(RVT_SEED) \
-		+verilator+rand+reset+2 $(call cov_run,rvt-small) | tee $(RVT_BUILD)/small/tb_rvt_small.log
+		+verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,rvt-small) | tee $(RVT_BUILD)/small/tb_rvt_small.log
 	@grep -q '^PASS tb_rvt_small' $(RVT_BUILD)/small/tb_rvt_small.log
 
 elab-rvt-small:

@@ -75,6 +75,14 @@ module tb_rvt_small;
     if (cyc > Watchdog) $fatal(1, "FAIL tb_rvt_small: watchdog at cycle %0d", cyc);
   end
 
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_rvt_small: stopped at the first failed check");
+
   // Solver results of one group
   typedef struct {
     bit fail[CGF_NSOLV];

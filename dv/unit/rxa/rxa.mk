@@ -14,14 +14,15 @@ $(BUILD)/rxa/Vtb_cgf_rxa: $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_c
   rtl/include/cgf_frame.vh rtl/include/cgf_sched.vh $(RXA_MODEL_LIB)
 	@mkdir -p $(BUILD)/rxa
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal $(RXA_INC) \
-	  --top-module tb_cgf_rxa -Mdir $(BUILD)/rxa -o Vtb_cgf_rxa -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  --top-module tb_cgf_rxa -Mdir $(BUILD)/rxa -o Vtb_cgf_rxa -CFLAGS "-I$(CURDIR)/dv/model" \
+	  -MAKEFLAGS OPT_FAST=-O1 \
 	  -LDFLAGS "-L$(CURDIR)/$(BUILD)/model -Wl,-rpath,$(CURDIR)/$(BUILD)/model -lcgf_model -lm" \
 	  $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
 	  > $(BUILD)/rxa/build.log 2>&1 || (tail -40 $(BUILD)/rxa/build.log; exit 1)
 
 test-rxa: $(BUILD)/rxa/Vtb_cgf_rxa
 	@set -e; for t in $(RXA_TESTS); do \
-	  $(BUILD)/rxa/Vtb_cgf_rxa +TEST=$${t%%:*} +SEED=$${t##*:} $(call cov_run,rxa-$${t%%:*}) \
+	  $(BUILD)/rxa/Vtb_cgf_rxa +TEST=$${t%%:*} +SEED=$${t##*:} $(UNIT_PLUSARGS) $(call cov_run,rxa-$${t%%:*}) \
 	    > $(BUILD)/rxa/$${t%%:*}.log 2>&1 \
 	    || { tail -30 $(BUILD)/rxa/$${t%%:*}.log; echo "test-rxa: FAIL ($${t%%:*})"; exit 1; }; \
 	  grep -q '^PASS' $(BUILD)/rxa/$${t%%:*}.log || { echo "test-rxa: FAIL ($${t%%:*}, no PASS line)"; exit 1; }; \

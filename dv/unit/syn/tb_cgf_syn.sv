@@ -250,6 +250,14 @@ module tb_cgf_syn;
   bit in_reset;
   int unsigned cyc;
   int errors;
+
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0))
+      $fatal(1, "FAIL tb_cgf_syn: stopped at the first failed check");
   int checked_a;
   int checked_b;
   int checked_c;

@@ -131,6 +131,14 @@ module tb_cgf_txf;
   int model_compared = 0;
   int model_errors = 0;
 
+  // Stop at the first failed check when +first_fail is given
+  bit first_fail;
+  initial first_fail = $test$plusargs("first_fail");
+
+  always @(posedge clk)
+    if (first_fail && (errors != 0 || model_errors != 0))
+      $fatal(1, "FAIL tb_cgf_txf: stopped at the first failed check");
+
   task automatic model_drain();
     bit [511:0] line;
     while (model_dut.size() > 0 && cgf_dpi_tx_pop(
