@@ -71,7 +71,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The link runs RS. A datapath reset alone clears the active-mode flop to its default, super-FEC, while the far end keeps sending RS, so the receiver decodes RS frames as super-FEC blocks until software acts.
      - critical
      - The active FEC mode and bypass are held in flops that are reset only when both resets are asserted together.
-     - test-top mode-reset (``rst_n`` alone keeps both active modes at RS), test-top reset-rs-prev (``rst_n`` alone in the first RS block, fails, see the known issues)
+     - test-top mode-reset (``rst_n`` alone keeps both active modes at RS), test-top reset-rs-prev (``rst_n`` alone in the first RS block keeps its frame rows 0 to 17 flagged)
    * - R3
      - Software at the two ends of a link writes the switch block number (MFAS[7:3]) at different times. The number repeats every multiframe (32 blocks, about 0.3 ms), so a write that lands just after that block began at one end and just before it at the other makes the ends switch 32 blocks apart.
      - critical
@@ -121,11 +121,11 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The link runs RS, so every frame announces 0x7F (RS, d = 63). The regenerator is powered up, or both resets are applied, and its active modes return to super-FEC. The receiver takes only votes with d from 1 to 62, and ``FEC_CMD`` reaches only the transmitter, so nothing on our side brings the receive mode to RS. Every RS frame is decoded as super-FEC blocks whose parity stream holds RS parity, about 0.17 of the random component syndromes decode, and clean rows are miscorrected. With ``fec_follow`` low the transmitter re-encodes that output as valid super-FEC, so the far end sees no error. ``rst_n`` alone for 10 cycles in MFAS 249 of a change that switches at MFAS 0 does the same. The scheduled switch is dropped, even on a clean line the aligner is in multiframe again only from MFAS 252, and four frames of block 31 cannot agree. A far-end datapath reset during its own countdown fails the other way round, because the far end drops its change while our receiver keeps the schedule and switches alone.
      - critical
      - The vote also agrees on d = 63. Such a vote naming a mode other than the active receive mode schedules a switch at the next block, replacing any schedule, and one naming the active mode drops any schedule. In normal operation neither acts. Both cases then recover within two blocks, and with ``fec_follow`` high the transmitter follows.
-     - test-mode (joins after a far end already in RS, far-end resets and dropped changes), test-regen conv-rs-rs (RS in and out with 3 of 8 announcement bytes wrong). The regenerator runs of a join after both resets and of ``rst_n`` alone during the countdown (rs-join, rs-join-mf) fail today and are listed as known issues.
+     - test-mode (joins after a far end already in RS, far-end resets and dropped changes), test-regen conv-rs-rs (RS in and out with 3 of 8 announcement bytes wrong), rs-join (``rst_n`` alone during the countdown, then both resets) and rs-join-mf (both resets at the far end's first RS block)
    * - RG3
      - The port table gives ``tx_line_valid`` exactly D_REGEN after every ``rx_line_valid`` cycle that the datapath took, and section "Regenerator delay" gives one transmitted word for every received word in every reset sequence. A word taken in cycle 1 after ``rst_n`` falls, while the ports still work, is due 5,827 cycles after the fall. The reset rules lose it with the other words in flight and keep ``tx_line_valid`` low until D_REGEN after the first word taken after the release, so a checker built from the port table fails on every datapath reset.
      - minor
      - Both texts give the exception. A word taken in cycle t leaves in cycle t + 5,826 unless cycle 2 after a ``rst_n`` fall comes after t and no later than t + 5,826, and then it is lost.
-     - test-regen rst-alone
+     - test-regen rst-alone, rs-join-mf (both resets, where the words from cycle 0 after the fall are lost)
 
 The first review also checked, and found to hold: the lane and bit arithmetic, the information-bit mapping with the 154 virtual zeros, the Horner accumulator algebra (checked numerically in GF(2^10)), the bank schedule of the bitmap tiles including the partial last tile row and column, the equivalence of the deferred undo with reverting at the end of the row pass, the 17-column parity update rate, three slots and three bitmaps, the 88-cycle half-pass, the RS decoder throughput, timing at 3.125 ns once pipelined, and the overhead (60,270 parity bits in a 65,536-bit FEC area). Its cost estimate is roughly 1.5 million cells, so the design is synthesized hierarchically. The three bitmaps need 384 fakeram7_64x256 macros, half filled, because each bank must deliver 1024 bits per access and holds only 32 tiles.

@@ -44,6 +44,9 @@ and routing.
    * - ``make pnr-<unit>``, ``make pnr-<unit>-small``
      - The stock ORFS flow to a routed block (``finish``) for one module, then
        ``scripts/pnr_report.py`` on its reports.
+   * - ``make gls-csr``
+     - The netlist of ``cgf_csr`` in Icarus Verilog beside the RTL, from X (see the
+       gate-level section).
    * - ``make test-asap7-ram``
      - The RAM wrappers for ASAP7 with the macro models against a reference array. This one
        is part of ``make test``.
@@ -266,13 +269,13 @@ at a macro. Each row was measured with ``make synth-<unit>``.
      - 26
      - +1,685 (29 levels)
    * - ``cgf_csr``
-     - 7,463
+     - 7,737
      - 1,373
      - 0
      - -698
      - ``u_both_sync`` output flop to the port ``csr_both_rst_n``
      - 1
-     - +2,568 (11 levels)
+     - +2,515 (9 levels)
    * - ``cgf_regen_link``
      - 3,735
      - 1,488
@@ -384,22 +387,60 @@ report or a section is missing, and also when the block misses setup or hold at 
 corner or has a DRC violation. Power is the vectorless estimate of OpenSTA at its default
 activity.
 
-A layout run is one at a time on these machines. On 8 free cores about 5,000 cells take 3 to
-15 minutes and 20,000 cells 8 to 40 minutes, and 60,000 cells take 18 GB. A unit of several
-hundred thousand cells does not route here. The units are laid out smallest first:
-``cgf_csr``, ``cgf_pm``, one solver lane (``pnr-bch_solver``), ``pnr-rs_kes``,
-``pnr-rs_chien``, ``pnr-regen_link``, ``cgf_txf``, ``cgf_rxa``, and then the reduced builds
-of ``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` (``pnr-itr-small`` and so on).
+Each layout run here used two threads (``PNR_THREADS=2``) beside one other layout run, on a
+machine shared with testbench builds (load average 13 to 20 on 8 cores). Under that load the
+router is the slow step. The units are laid out smallest first: ``cgf_csr``,
+``cgf_regen_link``, ``cgf_pm``, ``cgf_txf`` and ``cgf_rxa`` in one chain, and beside it one
+solver lane (``pnr-bch_solver``), ``pnr-rs_kes``, ``pnr-rs_chien`` and the reduced builds of
+``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` (``pnr-itr-small`` and so on).
 
-So far only ``cgf_csr`` has been through the flow, and only as far as global routing. Its
-detailed routing was stopped after about 40 minutes at 30% of the first pass, because the
-machine was shared with several other builds and was short of memory. No block has yet come
-out of the router, so there is no DRC count, no routed timing and no output of
-``scripts/pnr_report.py`` yet. The figures below are from the ORFS metrics of each stage
-(``logs/asap7/cgf_csr/base/*.json``) of ``make pnr-csr``. Slack there is the worst over both
+``cgf_csr`` is the first unit routed to the end, and ``scripts/pnr_report.py`` read its
+reports without a missing section. Every net is routed (the flow stops otherwise), and the
+router left no DRC violation and no antenna violation.
+
+.. list-table:: ``cgf_csr`` after routing (``make pnr-csr``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells (with tap, tie and repair cells, no fill)
+     - 10,777
+   * - Macros
+     - 0
+   * - Core area
+     - 2,668 um2
+   * - Utilization
+     - 47.4%
+   * - Setup WNS and TNS, slow corner
+     - +900 ps, 0 ps
+   * - Hold WNS, fast corner
+     - +23.3 ps
+   * - Setup WNS at the fast corner, hold WNS at the slow corner
+     - +1,404 ps, +26.4 ps
+   * - Router DRC violations
+     - 0
+   * - Power, slow and fast corner
+     - 0.94 mW and 1.49 mW
+   * - Run time, synthesis to ``finish``
+     - 106 minutes wall, 60 CPU minutes, 6.7 GB peak
+
+The worst setup check at the slow corner is the recovery check of the error injection mask
+flops (``csr_inj_mask_q``) against the register-side reset, which comes from the flop
+``u_rst.rst_reg_out_q`` through the buffered reset tree. The worst hold check at the fast
+corner is the removal check on the same flops. ``syn/pnr_corners.tcl`` names such a path from the clock buffer
+``clkbuf_0_clk`` because the path starts on the clock tree. The both-resets path that failed
+by 698 ps before placement (``csr_both_rst_n``) is buffered by the placement repair and no
+longer limits the unit. On the way, the clock tree left hold only just met (+0.07 ps after
+262 hold buffers), global routing gave +13 ps, and the router needed seven passes (2,177,
+196, 80, 3, 2, 2 and then 0 violations), about 95 minutes of the run time. The routed netlist
+(``6_final.v``) passes ``make gls-csr``.
+
+The solver lane has not come out of the router. The figures below are the ORFS metrics of
+each stage (``logs/asap7/cgf_bch_solver/base/*.json``), where slack is the worst over both
 corners, with wires estimated from placement and then from global routing.
 
-.. list-table:: ``cgf_csr`` through the layout stages (``make pnr-csr``)
+.. list-table:: ``cgf_bch_solver``, one solver lane, through the layout stages (``make pnr-bch_solver``)
    :header-rows: 1
    :widths: 28 18 18 18 18
 
@@ -409,28 +450,61 @@ corners, with wires estimated from placement and then from global routing.
      - Setup WNS (ps)
      - Hold WNS (ps)
    * - Placement with repair
-     - 10,103
-     - 45.2%
-     - +943
-     - +32
-   * - Clock tree
-     - 10,505
-     - 47.5%
-     - +939
-     - +0.01
+     - 19,269
+     - 38.1%
+     - +1,828
+     - +31
+   * - Clock tree, 76 hold buffers
+     - 19,403
+     - 38.5%
+     - +1,938
+     - +1.4
    * - Global routing with repair
-     - 10,505
-     - 47.5%
-     - +879
-     - +10
+     - 19,403
+     - 38.5%
+     - +1,913
+     - +11.5
 
-The core is 2,615 um2. The both-resets path that failed by 698 ps before placement
-(``csr_both_rst_n``) is buffered by the placement repair and no longer limits the unit.
-After global routing the worst setup path is the APB read from ``paddr`` to ``prdata``, a
-port-to-port path, and the worst hold path is ``pwdata`` into the error injection mask
-(``csr_inj_mask_q``). Setup and hold have no negative slack at any of these stages, and
-repair after global routing found nothing to fix. Hold after the clock tree is only just met (+0.01 ps), so the
-routed figure has to be checked before the unit can be called closed.
+The lane has no macro, its core is 5,485 um2, and the ORFS power estimate after global
+routing is 11.7 mW. Its worst setup path runs from ``sol_in_syn`` into ``bch_p_s1`` and its
+worst hold path from ``sol_in_len`` into ``bch_len_s1``, both from ports. It reached global
+routing in 16 minutes. The router left 10,676 violations after its first pass (38 minutes)
+and 2,486 after the second (45 minutes), and the run was stopped 30% into the third pass,
+about 110 minutes after it started, because the time set aside for it was up. There is no
+routed figure for it.
+
+Hold is repaired with the ORFS default of no margin, so both units leave the clock tree with
+hold only just met. In ``cgf_csr`` the extracted routes then gave +23 ps, so no margin
+(``HOLD_SLACK_MARGIN``) was needed there.
+
+The four hold checks that sat at 0 ps or less before placement (the parity ring read address
+in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf``, ``core_rx_valid`` into the
+pace ring in ``cgf_regen_link`` and the record write data in ``cgf_rvt``) have not been
+through layout. The reduced builds of ``cgf_buf`` and ``cgf_rvt`` were not started, nor were
+``pnr-rs_kes``, ``pnr-rs_chien`` and ``pnr-itr-small``.
+
+``make pnr-regen_link`` stopped in the clock tree stage. After placement its worst hold
+check was +4.1 ps, on the pace ring write data (``buf_pace_pack_q`` into the macro). After
+the clock tree was built, 616 endpoints missed hold by up to 152 ps, nearly all of them the
+512 flops of ``rgn_data_s1``, which take the port ``buf_out_data`` straight in. Hold repair
+put in 1,105 buffers, brought the worst check to -98 ps and then stopped at its buffer limit
+(RSZ-0060), which ends the flow. The 50 ps minimum input delay of ``syn/cgf.sdc`` is most
+likely measured against the ideal clock there, while the capture flops sit behind the
+clock tree, so every port-to-flop path loses the insertion delay. ``cgf_csr`` repaired the
+same kind of path with 262 buffers. ``make pnr-pm`` stopped the same way, at -216 ps after
+7,185 hold buffers, on the ``pm_info_zeros_s1`` and ``pm_rs_*`` flops behind its input ports.
+
+The SDC now gives every port a minimum input delay of 250 ps, the 200 ps that we take for the
+insertion delay of the launching unit's clock tree at the fast corner plus 50 ps of clock to
+output. The launching flops of a neighbouring unit hang on the same balanced tree as ours, so
+an input cannot change before that. With it, ``make pnr-regen_link`` found no hold violation
+at the clock tree stage and was routed to the end: 5,509 cells and one macro, a core of
+2,530 um2 at 45.8% utilization, +2,126 ps setup at the slow corner (to ``rgn_tag_q`` from the
+port ``core_info_sof``), no router DRC violation, 3.1 mW at the slow corner and 3.9 mW at the
+fast one, in 37 minutes wall. It misses hold at the fast corner by 5.1 ps (-222 ps in all) on
+the write data of the pace ring macro, the path that had 0 ps before placement, so
+``scripts/pnr_report.py`` fails the run. ``cgf_csr`` was routed with the old SDC, and
+``pnr-pm`` has not been run again.
 
 .. list-table:: Units that are not laid out at full size
    :header-rows: 1
@@ -463,6 +537,33 @@ routed figure has to be checked before the unit can be called closed.
      - 913,995
      - Several hundred thousand cells and 427 macros. The reduced build is the layout
        candidate.
+
+Gate-level simulation
+---------------------
+
+``make gls-csr`` simulates the ASAP7 netlist of ``cgf_csr`` in Icarus Verilog with the
+platform's RVT cell models and ``empty.v`` (``$FLOW_HOME/platforms/asap7/verilog/stdcell``).
+It takes the netlist of ``make synth-csr`` by default, and a routed one can be given instead,
+for example ``GLS_CSR_NETLIST=build/synth/pnr-csr/results/asap7/cgf_csr/base/6_final.v``.
+The netlist module is renamed to ``cgf_csr_gate`` and runs beside the RTL in
+``dv/syn/tb_gls_csr.sv``, both on the same ports, and every netlist flop starts at X. From
+the third cycle of the first reset on, every output but ``prdata`` has to be known in every
+cycle and equal to the RTL wherever the RTL is known, and ``prdata`` has to be known and equal
+on every read. The testbench reads the reset values of ``ID``, ``FEC_CTRL``, ``LOOP_CTRL``,
+``SD_THR`` and ``SF_THR`` and a ``SCRATCH`` write against the register table, raises and clears
+the LOF interrupt, and then makes 1,000 random transfers to mapped and unmapped words with
+random status inputs, pulsing ``rst_n`` alone, ``presetn`` alone and both in mid-traffic.
+
+The inputs are first set at time 1 and not at time 0. An ``always @(*)`` block in Icarus
+only runs when one of its inputs changes, and with ``paddr`` at 0 from the start the RTL's
+address decode stayed X on the first read of ``ID``.
+
+It passes on the netlist of ``make synth-csr`` and on the routed netlist of ``make pnr-csr``,
+in one to two minutes each. The cell models give the flops no delay, so this is a check of
+function and reset only.
+It was also run with two faults put into a copy of the netlist by hand (the inverter on
+``irq`` swapped for a buffer, and the reset pin of the ``csr_loop_line`` flop tied high),
+and it failed on both.
 
 Reduced build
 -------------
@@ -835,19 +936,21 @@ both the design and the model), ``dead-pattern``, ``lof-mid-block``, ``pm-random
 Not yet run
 -----------
 
-No unit has been routed to the end, so no unit has a DRC count or routed setup and hold
-figures, and ``scripts/pnr_report.py`` has not yet read a complete set of reports. After
-``cgf_csr``, the layout runs of ``cgf_pm``, ``cgf_bch_solver``, ``cgf_rs_kes``,
-``cgf_rs_chien``, ``cgf_regen_link``, ``cgf_txf``, ``cgf_rxa`` and the reduced builds of
-``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` are still to run. ``cgf_itr`` has no slack figure.
+Only ``cgf_csr`` has been routed to the end with timing met. The solver lane was stopped in detailed routing,
+``cgf_regen_link`` and ``cgf_pm`` stopped at hold repair after the clock tree with the old
+SDC (``cgf_regen_link`` was routed with the new one and misses hold by 5.1 ps at its pace ring macro), and the
+layout runs of ``cgf_txf``, ``cgf_rxa``,
+``cgf_rs_kes``, ``cgf_rs_chien`` and the reduced builds of ``cgf_itr``, ``cgf_rvt`` and
+``cgf_buf`` are still to finish or to run. ``cgf_itr`` has no slack figure.
 ``make synth-itr-own`` mapped the scheduler's own logic in 78 minutes on the shared machine,
 to 279,612 cells with 10,132 flops. Of these 132,119 are BUFx2 cells on wires that run
 straight between the pins of the two black boxes, which leaves about 147,000 cells of logic.
 Its static timing, on a netlist of 221,936 port bits, did not finish in the time left. The
 parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
 ``make synth-rvt`` and ``make synth-rs`` have not been run on the current RTL, and neither
-has ``make synth-regen``. The
-hold checks that sat at 0 ps or less before placement (the parity ring read address in
-``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the record write data in
-``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here,
-and the reduced builds of the other two have not been run yet. No gate-level simulation with the macro models has been done.
+has ``make synth-regen``. The hold checks that sat at 0 ps or less before placement (the parity
+ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf``,
+``core_rx_valid`` into the pace ring in ``cgf_regen_link`` and the record write data in
+``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here.
+The gate-level check covers ``cgf_csr`` only, so no netlist with the macro models has been
+simulated.

@@ -201,7 +201,7 @@ FEC mode units
      - ``test-mode``
      - passing
    * - reset
-     - A datapath reset in the first block of a new mode, four times each way, and both resets, each followed by the last four frame starts of the cut block (too few to vote). Every such word keeps the block's mode, previous mode and bypass through the datapath reset, and reads super-FEC, super-FEC and off after both resets.
+     - A datapath reset in the first block of a new mode, four times each way, and both resets, each followed by the last four frame starts of the cut block (too few to vote). Every such word keeps the block's mode, previous mode and bypass through the datapath reset, and reads super-FEC, super-FEC and off after both resets. After each datapath reset, one or two block starts out of sync come first, as the aligner gives them while it hunts. They keep both modes and take the bypass request, and the previous mode moves again only at the next block start in sync.
      - ``test-mode``
      - passing
 
@@ -464,6 +464,10 @@ cgf_csr
      - Line loopback on and off, client loopback at random rates and at full rate on both sides (about 5,700 words, in order with their frame-start flag), the FIFO filled with the framer stalled keeps exactly 514 words, a flush when the loopback is cleared, the ports gated by ``csr_dp_run`` in every cycle
      - ``test-csr``
      - passing
+   * - Gate level
+     - In Icarus, the ASAP7 netlist of ``make synth-csr`` (or a routed one given as ``GLS_CSR_NETLIST``) with the platform's RVT cell models, every flop starting at X, beside the RTL on the same ports. From the third cycle of the first reset on, every output but ``prdata`` is known in every cycle and equals the RTL wherever the RTL is known, and ``prdata`` is known and equal on every read. Reset values of ``ID``, ``FEC_CTRL``, ``LOOP_CTRL``, ``SD_THR`` and ``SF_THR`` and a ``SCRATCH`` write as in the register table, the LOF interrupt on ``irq`` and its clear, then 1,000 random transfers to mapped and unmapped words with random status inputs and events, ``rst_n`` alone, ``presetn`` alone and both together in mid-traffic.
+     - ``gls-csr`` (outside CI)
+     - passing
 
 Terminal top
 ------------
@@ -555,7 +559,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - reset-rs-prev
      - ``rst_n`` alone 300 receive words into block 33, the first RS block at the receiver (``reset-rs-prev``). Both active modes hold at RS and the previous block's mode at super-FEC, so every word of frame rows 0 to 17 of the first block after the reset that leaves in frame must be flagged, as the model gives. The RS counters are bounded by the model's with and without that block, which is where the aligner acquires.
      - ``test-top``
-     - failing, run as a known failure (``TOP_KNOWN_FAIL``). With the previous block's mode now held through ``rst_n`` alone, 239 of the 598 in-frame words of frame rows 0 to 17 of the first block after the reset are flagged, and about 100 info words of that block match neither the decoded nor the raw word (seed 57).
+     - passing (seed 57). All 598 words of frame rows 0 to 17 that leave in frame after the reset are flagged, and ``RS_UNCORR`` ends at 160, the 16 codewords of each of the 10 rows of them that arrived in frame. It failed with 239 of the 598 flagged while the block start that the aligner takes at the first line word after the reset moved the previous mode to RS. The previous mode now moves only from the first block start in sync after a reset.
    * - preset-alone
      - ``presetn`` alone at line word 5,580: every word of blocks 1 to 3 bit-exact and in time, reads of ``SCRATCH`` (back at 0) and ``ID`` started in the first cycle after release
      - ``test-top``
@@ -569,7 +573,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``test-top``
      - passing
    * - mode-reset, mode-preset
-     - In RS mode with a change back announced, ``rst_n`` alone keeps both active modes at RS and drops the pending change, and both resets then return them to super-FEC (``STATUS`` and the signals behind it). ``presetn`` alone during the announcement leaves the change to switch on its block, with the words of every block bit-exact.
+     - In RS mode with a change back announced, ``rst_n`` alone keeps both active modes at RS and drops the pending change, and both resets then return them to super-FEC (``STATUS`` and the signals behind it). ``presetn`` alone at block 16, during the announcement of the change to RS, leaves the change to switch on block 33, and ``presetn`` alone again at block 34 keeps both active modes at RS (``mode-preset``). The words of every block are bit-exact, and the reads of ``SCRATCH`` and ``ID`` after each register reset are checked.
      - ``test-top``
      - passing
    * - multiframe-wrap
@@ -577,15 +581,15 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``test-top``
      - not yet written
    * - rs-ber
-     - A change to RS (L = 32, switch at block 33), then RS blocks 33 to 36 at BER 2.0e-3 with block 35 in bypass: every word and flag equal to the model, ``sts_rs_corrected`` and ``sts_rs_uncorrectable`` equal to the model at the end and never behind it when a block starts to leave, at least one RS-decoded codeword with exactly 8 byte errors and one with exactly 9
+     - A far end that runs RS from its first word (``+far_rs``, a second model transmitter held in RS) feeds ``rx_line`` in place of our own transmitter, which stays in super-FEC. The receiver joins RS on the d = 63 vote of block 0 and decodes RS from block 1, whose 1,076 words of frame rows 0 to 17 must all be flagged. RS blocks 2 to 5 carry the seeded patterns at BER 2.0e-3 that the earlier form of the test put on blocks 33 to 36, with block 4 in bypass: every word and flag equal to the model, ``sts_rs_corrected`` and ``sts_rs_uncorrectable`` equal to the model at the end and never behind it when a block starts to leave, at least one RS-decoded codeword with exactly 8 byte errors and one with exactly 9
      - ``test-top``
-     - passing
+     - passing. Receiver switched at block 1, 2,037 corrected and 327 uncorrectable codewords, 46 codewords with 8 byte errors and 18 with 9.
    * - mode-sf-rs
      - Super-FEC to RS (L = 32) with errors at 2.0e-3 in blocks 30 to 35, on both sides of the switch, 3 of 8 announcement bytes errored in every announcing block, and 4 of 8 agreeing on RS with d = 5 in block 32, block 31 (super-FEC) in bypass: the receiver switches on block 33 like the transmitter, all 1,076 words of frame rows 0 to 17 of block 33 flagged, D_RX on every word and one block latency
      - ``test-top``
      - passing
    * - mode-rs-sf
-     - Super-FEC to RS at block 33, then RS to super-FEC (L = 32, taken at block 35, switch at block 67) with errors in blocks 64 to 69, 3 of 8 announcement bytes errored and d = 0 in all 8 frames of the blocks with d = 1: both switches on the transmitter's block, super-FEC decoding of block 67 from its own parity, D_RX on every word and one block latency
+     - Super-FEC to RS at block 33, then RS to super-FEC (L = 32, committed in block 33, taken at block 34, switch at block 66) with errors in blocks 63 to 68, 3 of 8 announcement bytes errored and d = 0 in all 8 frames of the blocks with d = 1: both switches on the transmitter's block, super-FEC decoding of block 66 from its own parity, D_RX on every word and one block latency
      - ``test-top``
      - passing
    * - lead-62
@@ -603,7 +607,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - corrected-bits-rs
      - The same counters in RS mode, switched at block 33, at the RS test BER 2.0e-3 on blocks 33 to 36, with the injector in random mode (``pm-rs-random``) and with a 32-bit mask on line word 59 of MFAS 17 (``pm-rs-mask``), which in the second multiframe lands in frame row 4 of block 34 across three info lanes and FEC lane 0. Each RS event at ``cgf_pm`` is taken for the next frame row of an RS block and compared with the model's decode of that row: corrected ones and zeros, corrected symbols, corrected and uncorrectable codewords. The corrected bits of a codeword with at most 8 byte errors must be exactly its injected errors, split by received value, and above 8 the model's corrections stand in. Frame rows 0 to 17 of block 33 must give 16 uncorrectable codewords and nothing else, and every frame row of the RS blocks up to the last one must have its event. With the injector running past the last block, ``sts_rs_corrected`` and ``sts_rs_uncorrectable`` are only bounded by the model's counts at the end.
      - ``test-top``
-     - passing. Every RS-decoded frame row equal to its injected errors, 206 rows in blocks 33 to 39 (``pm-rs-random``) and 174 in blocks 33 to 38 (``pm-rs-mask``). Each run had 42 codewords above 8 byte errors, all found uncorrectable, and 18 rows not RS decoded.
+     - passing. Every RS-decoded frame row equal to its injected errors, 206 rows in blocks 33 to 39 (``pm-rs-random``) and 142 in blocks 33 to 37 (``pm-rs-mask``). Each run had 42 codewords above 8 byte errors, all found uncorrectable, and 18 rows not RS decoded.
    * - sd-sf-rs
      - In ``pm-rs-random`` (PM tick every 1,500 cycles, ``SF_THR`` lowered to 1.5e-3) SD and SF must both be declared in the errored RS blocks and both cleared after them, at the intervals the reference gives
      - ``test-top``
@@ -624,18 +628,18 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
    * - Above the threshold
      - The same seeded blocks at 3.9e-3, where the model leaves some blocks with residual errors (49 of 2,000 with reverting on): every word, flag, info-bit flip count and residual bit count of every block equal to the model's, failures included. ``TOP_LONG_BASE`` and ``TOP_LONG_BLOCKS`` run a part of the 2,000.
      - ``top-2000-above`` (outside CI)
-     - not run on all 2,000 blocks (about 5 CPU seconds a block, so close to 3 CPU hours a run). Two parts passed. Seeded patterns 25 to 34 (``TOP_LONG_BASE=25 TOP_LONG_BLOCKS=10``) hold pattern 30, the first that the model leaves wrong at 3.9e-3: it came out flagged with 11 residual bits, as in the model, with 38,195 info-bit flips in both. Patterns 1,990 to 1,999 (``TOP_LONG_BASE=1990``) had no residual error and 37,980 flips in both. Block latency 1,337 on every block of both.
+     - passing on all 2,000 blocks, run in eight parts of 250 side by side (``TOP_LONG_BASE`` 0 to 1750, 7.8 minutes wall, 62 CPU minutes). 49 blocks flagged with 8,998 residual bits and 7,632,185 info-bit flips, each equal to the model's, block latency 1,337 on every block. Earlier, two parts of 10 passed (patterns 25 to 34, with pattern 30 flagged with 11 residual bits as in the model, and 1,990 to 1,999).
 
-An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run with ``cgf_rvt`` in the top and reverting on, and took 64 minutes on a loaded machine.
+An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run on the final RTL of this tree in six parts side by side (``TOP_LONG_BASE`` 0, 334, 668, 1002, 1336 and 1670 with ``TOP_LONG_BLOCKS`` 334, the last 330), 13.5 minutes wall and 80 CPU minutes. Every part passed with 0 residual and 0 flagged blocks and block latency 1,334, and the info-bit flips add up to 7,360,694 in the RTL and the model, the figure of the earlier single run.
 
 Regenerator top
 ---------------
 
 A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
 
-Every test below that is marked passing sends every transmitted word exactly 5,826 cycles after its received word. The three tests with a transmit slip (``slip``, ``offset-jitter`` and ``rs-join``) fail on the encoder checker at their first slip, and ``rs-join-mf`` misses one transmit word at the fall of both resets. The runs take 27 to 163 CPU seconds each (``conv-rs-rs`` the most), and the Verilator build of the testbench took 53 minutes of wall time with ``-j 2`` on a heavily loaded machine. That is far above the share of the CI budget meant for it.
+Every test below sends every transmitted word exactly 5,826 cycles after its received word. The runs take 5 to 86 CPU seconds each (``mode-change`` the most, see "Run time of the top tests"), and the Verilator build of the testbench took 19 minutes of wall time and 21 CPU minutes with ``-j 2`` at a load of about 16, before the build kept long loops rolled (see "Top testbench builds").
 
-Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3 in super-FEC blocks and at 2.0e-3 in RS blocks. A far end that asks for RS in block 0 is received in RS from block 33 (from block 32 when it asks before its first word), and a transmit commit made in block 0 switches the transmitter at block 33, so the tests with a switch run 35 blocks and put errors on the blocks around the switch. Each of them simulates about 40 blocks, so ``conv-rs-rs`` and ``rs-join`` each carry more than one case.
+Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3 in super-FEC blocks and at 2.0e-3 in RS blocks. A far end that asks for RS in block 0 is received in RS from block 33 (from block 32 when it asks before its first word), and a transmit commit made in block 0 switches the transmitter at block 33, so the tests with a switch run 35 blocks and put errors on the blocks around the switch. Each of them simulates about 40 blocks, so ``conv-rs-rs`` and ``rs-join`` each carry more than one case. A far end that runs RS from its first word is joined on the d = 63 vote of the first agreed block, so ``conv-rs-sf`` receives RS from block 1 and runs 4 blocks.
 
 .. list-table::
    :header-rows: 1
@@ -658,9 +662,9 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - ``test-regen``
      - passing
    * - conv-rs-sf
-     - The far end switches to RS at block 33 and the transmitter stays super-FEC, errors at 3.76e-3 before and 2.0e-3 after the switch
+     - A far end that runs RS from its first word (``+far_rs``), so the receiver joins RS on the d = 63 vote of block 0 and receives RS from block 1, while the transmitter stays super-FEC. Errors at 2.0e-3 on RS blocks 2 to 4, every word equal to the model and D_REGEN on every word.
      - ``test-regen``
-     - passing
+     - passing. First RS block received 1, no slip, no agreed vote for RS on ``tx_line``.
    * - mode-change
      - ``fec_follow`` high, the far end announces RS from block 1 and switches at block 33: the announcement passes through in byte 13, the transmitter switches on block 33 with the receiver, errors on both sides of the switch. A commit made in block 0 is ignored.
      - ``test-regen``
@@ -680,11 +684,11 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
    * - slip
      - The far end drops three frames in block 1, so the MFAS jumps while the frame stays in place (out of multiframe at the fifth mismatch, a slip at the new MFAS), and 100 bits go into the line in block 4, so the frame moves to another bit position (out of frame, a frame cut short at the hunt hit, a second slip where the MFAS count takes the received value). The words before and after each slip are equal to the model, the blocks up to the next block start go out with zero super-FEC lanes, the block there starts with zeros in frame rows 0 to 17 and is a codeword, block 6 at 3.76e-3 is corrected, D_REGEN on every word and at least two slips on ``tx_line``.
      - ``test-regen``
-     - failing. ``cgf_enc_chk`` (``a_index_in_order``) fires at the first slip (simulation time 22,901, at the MFAS jump), so the encoder takes an info word out of order with its reset high, where the specification holds it in reset from the slip. The run stops there.
+     - passing. The frame of the fifth MFAS mismatch takes the received MFAS as its count, in the aligner and in the model, so the slip at the MFAS jump comes at that frame. 3 slips on ``tx_line``.
    * - offset-jitter
      - A bit offset of 137 from the first word, so the frame is found one word after reset and the stream starts with a slip, and every gearbox word drawn over -32 to +32 cycles with the gaps bunched after word 0 of the period. Blocks 1 to 3 at 3.76e-3, every word equal to the model, D_REGEN on every word, and words moved by exactly -32 and +32.
      - ``test-regen``
-     - failing. ``cgf_enc_chk`` (``a_index_in_order``) fires at simulation time 11,901, just after the slip at the second word, as in ``slip``.
+     - passing. Measured: 2 slips on ``tx_line``, 50 zero FEC rows, 25 words moved by exactly -32 cycles and 13 by +32.
    * - jitter
      - The jitter of ``offset-jitter`` at bit offset 0, so no slip. Blocks 1 to 3 at 3.76e-3, every word equal to the model and D_REGEN on every word. Measured: 19 words moved by exactly -32 cycles and 18 by +32.
      - ``test-regen``
@@ -700,13 +704,95 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
    * - rs-join
      - ``fec_follow`` high and a far end that switches to RS at MFAS 0 of its second multiframe and runs on through our resets. ``rst_n`` alone in MFAS 249, in the block with d = 1: the schedule is dropped, the aligner finds the frame at another position (a slip), blocks 31 and 32 are received in super-FEC and the d = 63 vote of block 32 gives RS from block 33, with the transmitter following. Both resets together in block 36: the active modes return to super-FEC, and the receiver and the transmitter join RS again on the first block after an agreed d = 63 vote. Every word equal to the model, every RS frame row on ``tx_line`` clean, the last ``STATUS`` in RS.
      - ``test-regen``
-     - failing. ``cgf_enc_chk`` (``a_index_in_order``) fires at simulation time 198,719, at the slip after ``rst_n`` alone, as in ``slip``, so neither join is reached.
+     - passing. Measured: 4 slips and 2 cut frames on ``tx_line``, 162 clean RS frame rows, 35 agreed votes for RS, ``STATUS`` 0x300.
    * - rs-join-mf
-     - As ``rs-join`` without the ``rst_n`` alone, with both resets together just before the far end's MFAS 0 of its second multiframe, its first RS block. Our framer restarts on the far end's frame and MFAS, so no slip follows. The receiver joins RS on the d = 63 vote of the first block, the transmitter follows, and the last ``STATUS`` shows RS.
+     - As ``rs-join`` without the ``rst_n`` alone, with both resets together just before the far end's MFAS 0 of its second multiframe, its first RS block. Both resets put the datapath in reset at once, so the transmit words due from the cycle of the fall on are lost. Our framer restarts on the far end's frame and MFAS, so no slip follows. The receiver joins RS on the d = 63 vote of the first block, the transmitter follows, and the last ``STATUS`` shows RS.
      - ``test-regen``
-     - failing. The join itself matches the model (no slip, 130 clean RS frame rows, every compared word equal, ``STATUS`` 0x300), but the transmit word due in cycle 95,765, just after both resets fall, is not sent. The testbench drops only the words due from cycle 2 after the fall, as for ``rst_n`` alone, where ``rst-alone`` passes with the same accounting.
+     - passing. Measured: no slip, 130 clean RS frame rows, 35 agreed votes for RS, ``STATUS`` 0x300.
 
 The model picks the corrected or the received words of a block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the tests keep errors out of the blocks next to a loss of frame or a slip, so that reading is not checked. A slip during a pending transmit change, and a slip while the receive mode is RS with ``fec_follow`` low, are not tested. The receive model decodes frame rows 0 to 17 of an RS block as not RS decoded when its block is the first after the model started, while the interface page gives ``rxa_info_prev_rs`` high for the first block after a datapath reset. No test has an RS block first after a reset, so the two have not been compared.
+
+Run time of the top tests
+-------------------------
+
+The full-size design simulates at about 2 to 3 CPU seconds per block of 2,040 line words. A profile of ``clean-spread`` (``perf record``) puts more than 95% of the run in the Verilator model of the design and its bound checkers, and less than 5% in the testbench, the C model and the DPI calls together, so there was no testbench waste worth removing. The CPU time of a test therefore follows the number of blocks it simulates, which is its last block plus about three blocks of acquisition and decode latency.
+
+A change made by a commit switches at block 33 at the earliest, because the commit is taken at the next block start and the lead is at least 32. The tests that check such a change keep their length and now end one block after the last event they check. A test that only needs the receiver in RS takes ``rx_line`` from a far end that runs RS from its first word (``+far_rs`` in both testbenches, the model's transmitter held in RS). As the specification allows ("Changing mode"), the receiver then joins RS on the d = 63 vote of block 0 and decodes RS from block 1. ``rs-miscorrect`` was tried this way, but its check that at least one super-FEC block result was compared at the monitor cannot pass without super-FEC blocks, so it keeps its change at block 33. ``pm-rs-random``, ``pm-rs-mask`` and ``uncorr-rs`` also keep it, because they need our own injector or a super-FEC block on the receive line, and ``reset-rs-prev`` keeps its scenario as a known failure.
+
+The table gives every test whose run changed, with its last block and its CPU time before and after. The times were measured with ``/usr/bin/time`` on the command lines of ``make top-run-<test>`` and ``make regen-run-<test>``, one run each, two runs at a time on the shared 8-core machine at a load of about 16. At that load two runs of one test differ by up to about 25%, so a change of one block (about 2.5 CPU seconds) is lost in the noise. The figures before are runs of the earlier arguments, on the earlier terminal build and on the new regenerator build. ``lead-62`` and ``pm-rs-mask`` first measured 147 and 84 seconds before and 183 and 103 after, so both were run again with the two forms side by side, and the table gives that pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 8 9 9 52
+
+   * - Test
+     - Last block before
+     - Last block after
+     - CPU s before
+     - CPU s after
+     - Checks before and after
+   * - rs-ber
+     - 38
+     - 7
+     - 104
+     - 19
+     - Before, a commit in block 0 switched both ends at block 33, and our transmitter's RS blocks 33 to 38 were compared with the model. Now the far end runs RS and our transmitter stays in super-FEC, so its RS encoding is left to the other RS tests. The receive checks are the same: every word and flag, the RS counters at every block start and at the end, codewords with 8 and with 9 byte errors, the 1,076 flagged words of the first RS block and one receive switch, which is now a join.
+   * - mode-preset
+     - 70
+     - 36
+     - 172
+     - 91
+     - Before, ``presetn`` alone fell at block 40, during the announcement of the change back to super-FEC, and both switches (blocks 33 and 67) were checked. Now it falls at block 16, during the announcement of the change to RS, which must still switch at block 33, and again at block 34 with both ends in RS, whose modes must hold. The reads after each register reset, the mode checks of every block and the bit-exact words are as before. A register reset during a change away from RS is no longer run.
+   * - mode-rs-sf
+     - 71
+     - 70
+     - 159
+     - 163
+     - The change back is committed in block 33 instead of 34 and switches at block 66, with the errored blocks moved with it. Same checks.
+   * - mode-reset
+     - 38
+     - 37
+     - 83
+     - 86
+     - The change back is committed in block 33 and ``rst_n`` falls at block 35 instead of 36, still during its announcement. Same checks.
+   * - lead-62
+     - 66
+     - 65
+     - 149
+     - 148
+     - Ends one block after its last errored block. Same checks.
+   * - mode-sf-rs
+     - 37
+     - 36
+     - 99
+     - 99
+     - Ends one block after its last errored block. Same checks.
+   * - uncorr-rs
+     - 36
+     - 35
+     - 88
+     - 91
+     - Ends one block after its last errored block. Same checks and the same 304 uncorrectable codewords.
+   * - pm-rs-mask
+     - 38
+     - 37
+     - 77
+     - 80
+     - Ends one block after its last errored block. Same checks, on 142 RS frame rows instead of 174.
+   * - commit-ignored
+     - 8
+     - 5
+     - 20
+     - 18
+     - Ends at block 5, after its last commit (block 4), which is still made and ignored. Same checks, on three fewer blocks of announcements.
+   * - conv-rs-sf (regenerator)
+     - 35
+     - 4
+     - 93
+     - 19
+     - Before, the far end asked for RS in block 0 and was received in RS from block 33, with errors at 3.76e-3 on blocks 31 and 32 and at 2.0e-3 on blocks 33 to 35. Now it runs RS from its first word and is received in RS from block 1, with errors at 2.0e-3 on blocks 2 to 4. Every word equal to the model and D_REGEN on every word as before. The received countdown and super-FEC errors before the switch are no longer part of this test (``conv-sf-rs``, ``mode-change`` and ``conv-rs-rs`` carry a countdown, ``conv-sf-sf`` super-FEC errors).
+
+The 44 runs of ``test-top`` and the one of ``test-top-lof`` took 1,504 CPU seconds together after the change, against 1,659 before, and the 14 runs of ``test-regen`` took 523 against 597. The runs that did not change were measured once, on the new builds, and count the same on both sides. Every test that passed before passes, and ``reset-rs-prev``, ``slip``, ``offset-jitter``, ``rs-join`` and ``rs-join-mf``, which failed then, were fixed after these figures were taken. The builds of the terminal and regenerator testbenches took 18 and 19 minutes of wall time with ``-j 2`` on the same machine, and are not counted here. The longest top runs are now the mode changes (``lead-62``, ``mode-rs-sf``, ``mode-sf-rs``) and the RS tests that must reach block 33 through a commit, which take 70 to 185 CPU seconds each.
 
 Cover points
 ------------
@@ -887,6 +973,24 @@ The scheduler and buffer proofs were seen to fail on faults planted in copies of
 
 Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant (every stored syndrome equals that of the received block XOR the flip bitmap at each half-pass boundary) has no proof and is checked against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
 
+Elaboration check
+-----------------
+
+``make elab`` shows that both tops elaborate with every module present and every parameter resolved, and that the netlist has no latch, combinational loop, undriven net or net with two drivers. It works in three levels, so that no Yosys run holds the whole flat design. Every unit that ``cgf_core`` instantiates is read by ``read_slang`` as its own top and goes through ``syn/elab_check.ys``, which runs ``hierarchy -check``, ``proc -noopt``, ``opt_clean`` and ``check -assert`` and asserts that no latch cell is left. Yosys ``check`` finds a loop only inside one module, so each unit is then cut down by ``syn/elab_comb.ys`` to its paths from inputs to outputs. Every flip-flop is deleted, everything outside the input cone of the outputs is deleted, and the register outputs that are left without a driver get a free value. ``cgf_core`` is then read with its units as black boxes, which are replaced by these path modules, and it is checked before and after ``flatten`` (``syn/elab_loops.ys``). The core is cut down the same way, and each top is checked around it. A loop through a unit boundary is found at the core, and a loop through the core boundary at the top.
+
+The units and the core are elaborated at their own defaults. ``cgf_core`` passes ``CGF_LOF_FRAMES`` to ``cgf_rxa`` and both tops pass it to the core, so each level asserts that every black box with that parameter has the default of 2,568. ``read_slang`` puts every parameter of a black box's module on its cell, and the path modules take none, so the recipe strips them with ``awk`` before the check.
+
+The check was seen to fail on faults planted in copies of the tree below ``build/``, each rerunning only the levels above the changed file:
+
+- a latch in ``cgf_csr_loop`` (``tx_line_valid`` from an ``always @*`` without ``else``),
+- an undriven ``tx_line_data`` in ``cgf_csr_loop``,
+- a second driver of ``loop_line_en`` in ``cgf_core``, reported on ``csr_loop_client``,
+- a loop through ``cgf_csr_loop``, made in ``cgf_core`` by feeding ``tx_line_valid`` back into ``txf_line_valid``,
+- a loop through the core, made in ``cgf_term_top`` by feeding ``s_axis_tready`` back into ``s_axis_tvalid``,
+- ``cgf_term_top`` giving the core ``CGF_LOF_FRAMES`` = 24.
+
+A second driver that is a constant is resolved by ``read_slang`` with a warning before any check runs, so neither this check nor the flat run of each top that it replaced reports it. A loop that drives nothing is removed by ``opt_clean`` and is not reported.
+
 Make targets
 ------------
 
@@ -906,7 +1010,7 @@ Make targets
      - CI
      - passing
    * - ``elab``
-     - Yosys: no latch, combinational loop, undriven or multiply driven net
+     - Yosys, unit by unit and then the core and both tops (see "Elaboration check"): every module and parameter resolved, no latch, combinational loop, undriven or multiply driven net
      - CI
      - passing
    * - ``coverage``
@@ -929,7 +1033,178 @@ Make targets
 CI time
 ~~~~~~~
 
-``make ci`` runs ``lint``, ``test``, ``elab`` and ``formal``, then ``mutants``. ``make coverage`` is kept out of it until its instrumented builds fit the budget. ``.ci/run`` on a clean clone with 8 cores took 43.7 minutes wall and 180 CPU minutes with package installs before ``formal`` and the latest top and regenerator tests joined, and 58 minutes wall and 231 CPU minutes after. The budget with both in is about 100 CPU minutes and 30 minutes wall, with about 10 of those kept for ``formal``, so the other targets should come to about 85. CI is above that budget. The largest parts, measured target by target on that run, are ``test-top`` with ``test-top-lof`` (about 35 CPU minutes, most of it the Verilator build), ``mutants`` (about 27), ``test-regen`` (about 21, again mostly the build) and ``elab`` of the two builds (about 12).
+``make ci`` runs ``lint``, ``test``, ``elab`` and ``formal``, then ``mutants``. ``make coverage`` is kept out of it until its instrumented builds fit the budget. ``.ci/run`` installs what the checks use and calls ``make ci`` with one job per core, at most eight. Its budget is about 100 CPU minutes (user plus system time of the whole run, package installs included) and 30 minutes wall on 8 cores from a cold compiler cache, and it must finish within 70 minutes on 2 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Cores
+     - Wall (min)
+     - CPU (min)
+   * - before the cuts below (make ``-j4``, no ccache on the machine for its first part, a machine load of 16 to 20)
+     - 8
+     - 127
+     - 185
+   * - 6896519, with the cuts of this section except the last
+     - 6 (``taskset -c 2-7``)
+     - 19.6
+     - 111
+   * - 3eae3f0, as 6896519 but for the known failure of ``slip``
+     - 2 (``taskset -c 0,1``)
+     - 55.3
+     - 109
+   * - ef8d16d, with the rolled loops in the ``cgf_rs``, ``cgf_itr`` and ``cgf_rvt`` testbenches
+     - 6 (``taskset -c 2-7``)
+     - 17.8
+     - 96.5
+
+Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run passed. The runs on 6 and 2 cores were made side by side on disjoint cores of one 8-core machine, so the 8-core figure was taken with 6. From run to run the CPU time spreads by about 10%. The last run was timed recipe by recipe, and the table below gives each target's CPU time. Targets run side by side, so the wall column is the sum of the wall times of a target's own recipes, which overlap with the other targets. The mutants run alone at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - CPU s
+     - Recipe wall s
+   * - ``test-top`` and ``test-top-lof`` (build 302 s, 45 runs 1,911 s)
+     - 2,213
+     - 2,090
+   * - the unit and model test targets (``test-*`` other than the tops)
+     - about 1,440
+     -
+   * - ``mutants`` (30 copies, all killed)
+     - 986
+     - 202
+   * - ``test-regen`` (build 295 s, 15 runs and the model self-test)
+     - 696
+     - 704
+   * - ``elab``
+     - 247
+     - 247
+   * - ``lint``
+     - 136
+     - 137
+   * - ``formal``
+     - 53
+     - 55
+
+The unit and model figure is what is left of the run's total once the other targets and the package installs (about 20 CPU s) are taken off, because the recipes of the mutant copies run the same commands. The figures further down, target by target, were taken before the last cuts, on a loaded machine.
+
+The targets outside the two top testbenches were then cut without dropping a check. The table gives the CPU time (user plus system) of each make target before and after, each run from an empty build folder and an empty compiler cache, one target after the other in the order of the table, so that a target finds the Verilator run-time objects of the targets above it in the cache as it would in CI. The machine was shared (load about 18 on 8 cores), and under that load the figures spread by about 20%. Where no "before" run of that kind exists, the note says where the figure comes from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - CPU s before
+     - CPU s after
+     - Wall s after
+     - Note
+   * - ``test-mode``
+     - 18
+     - 16
+     - 27
+     -
+   * - ``test-csr``
+     - 24
+     - 21
+     - 34
+     -
+   * - ``test-enc``
+     - 43
+     - 41
+     - 57
+     -
+   * - ``test-txf``
+     - 54
+     - 57
+     - 110
+     - compiles the model library that the later targets link
+   * - ``test-rxa``
+     - 86
+     - 69
+     - 121
+     -
+   * - ``test-bch``
+     - 69
+     - 85
+     - 158
+     - the same runs (7 s), so the difference is in the build and within the spread
+   * - ``test-rs``
+     - 163
+     - 162
+     - 295
+     - most of it the compile of 64 MB of generated C++ at -O0
+   * - ``test-syn``
+     - 84
+     - 56
+     - 92
+     -
+   * - ``test-pm``
+     - 144
+     - 129
+     - 182
+     - about 50 s of it the runs of 2.2 million cycles per seed
+   * - ``test-rvt``
+     - 298
+     - 232
+     - 314
+     - before from an earlier pass with the model library but the default -Os
+   * - ``test-itr``
+     - 359
+     - 299
+     - 275
+     - as ``test-rvt``
+   * - ``test-buf``
+     - 185 and the runs
+     - 149
+     - 135
+     - before from the per-recipe timing of a cold ``make -j4 ci`` without a compiler cache, builds only
+   * - ``test-asap7-ram``
+     - 29
+     - 22
+     - 21
+     - before as ``test-buf``
+   * - ``test-model``
+     - 81
+     - 78
+     - 81
+     - not changed, before as ``test-buf``
+   * - ``elab``
+     - 637
+     - 246
+     - 521
+     - before as ``test-buf`` (both tops, 4.5 GB peak each), after with ``make elab`` alone (1.6 GB peak)
+   * - ``mutants``
+     - about 1,620
+     - 531
+     - 493
+     - ``MUTANT_JOBS=2``, after the unit targets above, all 30 killed. Before is the figure of the paragraph above.
+   * - ``lint``
+     - 160
+     - 199
+     - 208
+     - not changed apart from the dropped waiver, before from the per-recipe timing (``lint-term`` 51, ``lint-regen`` 53, ``lint-rs`` 23, ``lint-format`` 1). The difference is the machine load.
+   * - ``formal``
+     - 80
+     -
+     -
+     - not changed, from the per-recipe timing, and no proof takes more than 40 s. Only ``formal-csr`` was run again (6 s).
+
+The cuts are these:
+
+- ``elab`` checks each unit on its own and then the core and both tops around the units' input-to-output paths (see "Elaboration check"). The core is no longer flattened twice, and no run holds the whole flat design.
+- The unit builds link the C model as one library, compiled once at -O2 (``libcgf_model_dpi.a`` in ``dv/model/model.mk``), instead of compiling its sources in every build.
+- The ``test-rxa``, ``test-syn`` and ``test-buf`` builds optimize only Verilator's fast-path code (``OPT_FAST``). Before, their ``-CFLAGS`` also applied -O1 or -O2 to the start-up code and to the Verilator run-time objects, which then could not be shared with the other builds through ccache.
+- The ``test-rs`` build and the full ``test-itr`` and ``test-rvt`` builds keep loops of more than eight passes rolled (``VERILATOR_UNROLL``), as the top builds do (see "Top testbench builds"). Built side by side without a compiler cache, ``test-itr`` took 221 CPU s against 314 and ``test-rvt`` 170 against 250, and the ``test-rs`` build took 83 against 156 (its link was not part of that measurement). Every run passed with the same report.
+- The full ``test-itr`` and ``test-rvt`` builds use -O1 instead of the default -Os. Built again at -O1, the ``test-rvt`` objects took 180 CPU s instead of about 255 s, and the run took 21.7 s against 20.6 s. At -O0 they compiled in 94 s, but the run was stopped after 160 s.
+- ``test-enc`` and ``test-txf`` build their testbenches as file targets, so make rebuilds them only when a source changes.
+- ``scripts/mutants_run.sh`` copies the sources and the built unit testbenches with their file times, so make in a mutant copy rebuilds only the testbenches that include the mutated file, and ccache serves the objects that the one-line change leaves alone. The copy runs its test with ``UNIT_PLUSARGS=+first_fail``, and every unit testbench then stops with ``FAIL`` at its first failed check. The kill rule is unchanged, and a normal ``make test`` passes no plusarg and keeps its full report. In the ``make mutants`` run of the table, ccache served 476 of the 515 compiles of the copies (92%). The 39 misses, about one a mutant, are the generated files whose text the mutated line changes. Verilator writes the other files of the build the same as for the tree. The reduced ``test-itr``, ``test-rvt`` and ``test-buf`` runs come before their full builds, so a mutant that the reduced test kills skips the full build.
+
+An -O1 build of the encoder test was measured and not made. Its run dropped from 12.4 to 1.7 CPU s, but its fast-path objects took 21.5 instead of 15.7 CPU s of user time to compile, so it would save about 5 s.
+
+``.ci/run`` spent about 20 CPU s on package installs on this machine (``apt-get update`` 1 s, installing ccache 3 s, with the other packages present, the virtual environment 6 s and the three Python packages 11 s), so they are kept.
 
 The coverage was first meant to instrument the builds that the tests already make. The figures below, which show what that would cost, were taken with a private, empty compiler cache on a machine shared with other builds (load average about 30 on 8 cores, memory exhausted at times). CPU time is user plus system of the make target, and under that load it varies by about 20% between runs.
 
@@ -964,6 +1239,105 @@ The coverage was first meant to instrument the builds that the tests already mak
      - more than 1,900
      - verilation and the two compile units, stopped before it finished
 
-Two cuts were tried and not kept, because neither could be measured to the end. The first is one Verilator build for both top testbenches, with a wrapper holding ``tb_cgf_term`` and ``tb_cgf_regen``, each idle unless ``+tb=`` names it, so that the units the two cores share are compiled once. Its verilation passed lint and was stopped by the out-of-memory killer at 3.5 GB. The second is one Yosys run that elaborates both tops. Because ``read_slang`` flattens each top, such a run still flattens the core twice, so little saving is expected from it.
+Two cuts were tried and not kept, because neither could be measured to the end. The first is one Verilator build for both top testbenches, with a wrapper holding ``tb_cgf_term`` and ``tb_cgf_regen``, each idle unless ``+tb=`` names it, so that the units the two cores share are compiled once. Its verilation passed lint and was stopped by the out-of-memory killer at 3.5 GB. The second is one Yosys run that elaborates both tops. Because ``read_slang`` flattens each top, such a run still flattens the core twice, so it was replaced by the unit-by-unit check of "Elaboration check".
 
 Every row of the table is run by ``make mutants`` in CI, and a row passes only when it is killed.
+
+Top testbench builds
+~~~~~~~~~~~~~~~~~~~~
+
+Each top testbench verilates the whole core into one flat model, and almost all of its build time is the C++ compile of that model. With Verilator's defaults, ``tb_cgf_term`` came to 125 MB of C++ and ``tb_cgf_regen`` to 119 MB. About 80 MB of it is the fast path, which Verilator groups into two compile units (one per build job), and the rest is start-up and settle code compiled without optimization. The two fast-path units took 510 to 547 CPU seconds each at ``-O2``, against about 70 CPU seconds for verilation and 50 for the start-up code. By unit, most of the fast path is ``cgf_rs`` (34 MB), ``cgf_itr`` (25 MB), ``cgf_buf`` (13 MB) and ``cgf_bch`` (6 MB). The cause is loop unrolling. Verilator writes out every loop of up to 64 passes statement by statement, so the 16-lane and 30-bit loops of these units become long flat functions of 1 to 3 MB of C++ each. GCC spends about a third of its time on such a function in the alias walks of value numbering and a seventh in parsing (one 3.4 MB file took 28 CPU seconds at ``-O2``, 14.5 at ``-O1`` and 6.3 at ``-O0``).
+
+The candidates were measured on the regenerator build, with its C++ sizes taken from a verilation alone, and the chosen set on both builds. Build CPU is user plus system time of the verilation and the compile together. The machine was shared throughout (load average 16 to 20 on 8 cores), so the run figures vary by about 15% between runs. Runs that are to be compared were therefore also started side by side, with the plusargs of ``top-run-<test>`` or ``regen-run-<test>``, and the other run figures are the per-test times of ``make test-top test-top-lof`` and ``make test-regen``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Regenerator build
+     - Fast-path C++ (MB)
+     - Start-up C++ (MB)
+     - Build CPU (s)
+     - ``conv-sf-rs`` CPU (s)
+   * - Verilator defaults
+     - 80.3
+     - 43.1
+     - 1,329
+     - 102 to 108
+   * - Verilator ``-O3``
+     - 81.7
+     - 43.4
+     - not built
+     -
+   * - ``-fno-expand``
+     - 63.4
+     - 31.7
+     - not built
+     -
+   * - ``--unroll-count 16 -fno-expand``
+     - 59.9
+     - 29.2
+     - not built
+     -
+   * - ``--unroll-count 8 -fno-expand``
+     - 21.0
+     - 12.5
+     - 308
+     - 134
+   * - ``--unroll-count 8``
+     - 35.5
+     - 20.3
+     - 396
+     - 102
+   * - ``--unroll-count 4``
+     - 27.4
+     - 15.9
+     - not built
+     -
+   * - ``--unroll-count 2``
+     - 26.8
+     - 17.5
+     - not built
+     -
+
+Wide operations left unexpanded (``-fno-expand``) cut the C++ further, but made the runs about 30% slower, so they were dropped. The build keeps ``--unroll-count 8`` (``TB_BUILD_VFLAGS`` in ``dv/top/top.mk``, used by both top testbenches and by ``top-lof-full``) and caps GCC's alias queries per access at 50. The cap took the two largest fast-path files from 34 and 36 to 16 and 18.5 CPU seconds when compiled alone, but it saved only about 6% on the whole compile units (281 against 299 CPU seconds). It did not change the run time of ``conv-sf-sf`` (22.3 and 22.0 CPU seconds side by side).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Before
+     - After
+   * - ``tb_cgf_term`` build, CPU (s)
+     - 1,233
+     - 451
+   * - ``tb_cgf_term`` build, wall (s)
+     - 644
+     - 683
+   * - ``tb_cgf_term`` build, peak memory (GB)
+     - 1.55
+     - 0.90
+   * - ``tb_cgf_regen`` build, CPU (s)
+     - 1,329
+     - 380
+   * - ``tb_cgf_regen`` build, wall (s)
+     - 1,595
+     - 349
+   * - ``tb_cgf_regen`` build, peak memory (GB)
+     - 1.42
+     - 0.83
+   * - ``test-top`` ``clean-spread``, CPU (s)
+     - 13.6 to 13.8 (11.3 side by side)
+     - 15.1 (13.7 side by side)
+   * - ``test-top`` ``mode-rs-sf``, CPU (s)
+     - 203 to 209
+     - 220
+   * - ``test-regen`` ``conv-sf-rs``, CPU (s)
+     - 102 to 108
+     - 128
+   * - ``test-regen`` ``conv-sf-sf``, CPU (s), side by side
+     - 20.1
+     - 22.0
+
+The "before" builds are those of a cold ``make -j4 ci`` on the tree before the change, and the "after" builds are ``build/top/obj/Vtb_cgf_term`` and ``build/regen/obj/Vtb_cgf_regen`` made on their own, each with ``-j 2`` and no compiler cache. The wall times follow the machine's load more than the build. Each build is still above the aim of about 5 CPU minutes, and ``--unroll-count 4`` (a quarter less fast-path C++ than 8) has not been built or run. The rolled loops cost run time. The CPU time of the 45 terminal runs (``make test-top test-top-lof``) went from 1,909 to 2,192 seconds, 15% more, and that of the 14 regenerator runs (``make test-regen``) from 771 to 832 seconds, 8% more. The short terminal runs lost the most (20 to 40%), so the builds and runs of the two testbenches together still take about 1,390 CPU seconds less than before. Every log of these runs is the same as before the change, apart from Verilator's own speed lines, and the same tests pass and fail. A profile of ``clean-spread`` (``perf record``) shows why. A third of its time now goes to one function holding the accumulator step of ``cgf_itr_flip``, whose inner loops over the 16 lanes of a group stay rolled at a count of 8. A ``verilator unroll_full`` pragma on those two loops in the RTL would write them out again, which in a verilation alone took the fast-path C++ of the regenerator build from 35.5 to 45.5 MB. It was neither built nor run, and the RTL is unchanged.
+
+One build for both testbenches would not save much with Verilator 5. Its scheduled code is emitted once per instance, even for a module that keeps its own class (the 16 ``cgf_bch_solver`` lanes each have their own functions), so a wrapper holding both testbenches would still compile the core twice. It would share only the run-time library and the header parse, about 25 CPU seconds. The two cores also differ in ``CGF_LOF_FRAMES``. Hierarchical verilation of ``cgf_core`` would compile it once, but ``tb_cgf_term`` reads 79 signals inside ``dut.u_core`` by hierarchical reference, which a hierarchical block does not allow.

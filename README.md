@@ -83,20 +83,21 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | `INT_STATUS.UNCORR` from super-FEC and from RS blocks, expected interrupts taken from the model | set by an uncorrectable super-FEC block, clear through 304 uncorrectable RS codewords | as expected | `make test-top` (`uncorr-rs`) |
 | Per-word receive delay, both FEC modes and across mode changes | CGF_D_RX on every word | 5,816 on every word | `make test-top` |
 | Encoder latency, payload word to line word, both FEC modes | constant, at most 64 | 8 | `make test-top`, `make test-txf` |
-| RS mode at 2.0e-3 with codewords of 8 and of 9 byte errors | counts equal to the model's | 1,755 corrected and 327 uncorrectable codewords, bit-exact words | `make test-top` (`rs-ber`) |
+| RS mode at 2.0e-3 with codewords of 8 and of 9 byte errors, received from a far end that runs RS | counts equal to the model's | 2,037 corrected and 327 uncorrectable codewords, bit-exact words | `make test-top` (`rs-ber`) |
 | Words flagged in frame rows 0 to 17 of the first RS block | exactly 1,076 | 1,076 | `make test-top` (`mode-sf-rs`) |
 | Corrected-bit counters against the injected errors, super-FEC at 3.76e-3, injector random and mask | equal on every decoded block | equal on every block, ones and zeros | `make test-top` (`pm-random`, `pm-mask`) |
-| Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 174 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
+| Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 142 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
 | LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
 | Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
 | SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
-| `.ci/run` on a clean clone with an empty HOME (8 cores, four targets at a time, package installs included) | about 100 CPU minutes and 30 minutes wall | 231 CPU minutes, 58 minutes wall | `.ci/run` |
+| `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` | `make gls-csr` |
+| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 96.5 CPU minutes and 17.8 minutes wall on 6 cores (`taskset -c 2-7`, tree of ef8d16d). On 2 cores (`taskset -c 0,1`) 55.3 minutes wall and 109 CPU minutes, on the tree of 3eae3f0, before the last cut of the unit builds | `.ci/run` |
 
-The `top-2000` run was made on the design with `cgf_rvt`, `cgf_rs` and `cgf_pm` in place, before the register file took over the controls and before the tops were split around `cgf_core`. `make test-top` passes after those changes, but the 2,000 blocks have not been run again. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. Two parts of it were run, seeded blocks 25 to 34 (block 30 ends flagged with 11 residual bits, as in the model) and 1990 to 1999, both equal to the model on every word, flag and flip count, with a block latency of 1,337.
+`make top-2000` was run again on the final RTL of this tree, in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
 
-Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>` and tabulated in `doc/implementation.rst`.
+Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>`, and after layout by `make pnr-<unit>`. Both are tabulated in `doc/implementation.rst`.
 
 | Unit | Cells | Worst setup slack |
 |---|---|---|
@@ -104,29 +105,25 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_txf` | 33,809 | +1,333 ps |
 | `cgf_rxa` | 54,867 | +1,843 ps |
 | `cgf_syn` | 477,956 (before the area rework) | +1,846 ps |
-| `cgf_bch` | 327,695 | +1,946 ps |
+| `cgf_bch` | 327,695 | +1,946 ps. One lane after global routing (`make pnr-bch_solver`, not routed to the end): +1,913 ps setup, +11.5 ps hold, worst over both corners |
 | `cgf_buf` | 913,995 (before the area rework) | +1,736 ps |
 | `cgf_itr` | 1,471,629 (hierarchical, before this tree's reductions), own logic 279,612 (`make synth-itr-own`) | not measured |
 | `cgf_rvt` | 241,052 (before the dead-pattern flag) | +1,523 ps |
 | `cgf_rs` | 391,134 | +533 ps |
 | `cgf_pm` | 30,892 | +1,179 ps |
-| `cgf_csr` | 7,463 | -698 ps (reset net to a port, see known issues), +2,568 ps flop to flop. After global routing (`make pnr-csr`, stopped in detailed routing): +879 ps setup, +10 ps hold |
-| `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps |
+| `cgf_csr` | 7,737 | -698 ps (reset net to a port), +2,515 ps flop to flop. Routed (`make pnr-csr`, 10,777 cells): +900 ps setup at the slow corner, +23.3 ps hold at the fast corner, no DRC violation |
+| `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps. Routed with the current SDC (`make pnr-regen_link`, 5,509 cells and one macro): +2,126 ps setup at the slow corner, -5.1 ps hold at the fast corner on the pace ring write data into the macro (see known issues), no DRC violation |
 | `cgf_term_top` with its units as black boxes | 119,046, about 10,000 of them glue | not measured (static timing did not finish) |
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it. The Verilator C++ compiles go through ccache when it is installed, so the mutant copies reuse the objects their one-line change leaves alone. Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make coverage`, `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen` and `make pnr-<unit>` run outside CI.
+The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make coverage`, `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>` and `make gls-csr` run outside CI.
 
 ## Known issues
 
 - Reverting beats plain decoding at seven iterations (`make revert-table`), but not plain decoding at ten iterations. The reference letter's claim that seven iterations with reverting beat ten without is not reproduced.
 - The RTL threshold target stays 3.76e-3, the figure recorded before any RTL. The model with reverting reaches 3.79e-3. With reverting on, block 1707 fails at 3.72e-3 in the model, below the recorded figure, as it also does without reverting.
-- `make top-2000` has not been run again since the tops were split around `cgf_core`, and `make top-2000-above` has been run on two parts of 10 blocks only. Each full run takes about 3 CPU hours.
 - The dead-pattern flag is not applied to the flips of column pass 7, because no row pass follows it. Pattern 144 at 3.76e-3 is flagged although it decodes correctly (`make dead-4x4`). The timing and area of the flag in `cgf_rvt` (about 7,000 flops) are not measured, and the reference decoder of `cgf_model_test` does not implement the flag independently.
-- `reset-rs-prev` fails (`make test-top`, known failure). With `rst_n` alone 300 receive words into block 33, the first RS block at the receiver, 239 of the 598 in-frame words of frame rows 0 to 17 of the first block after the reset are flagged where all are expected, and about 100 info words of that block match neither the decoded nor the raw word.
-- A transmit slip of the regenerator fires `a_index_in_order` of `cgf_enc_chk`, because the encoder takes info words out of order while its reset is high, so `test-regen` `slip` (an MFAS jump and a bit shift), `offset-jitter` (a bit offset of 137) and `rs-join` fail (known failures). The join after both resets and `rst_n` alone during the countdown in `rs-join` are therefore not checked at the top.
-- With both resets together, the regenerator does not send the transmit word due just after the fall (`test-regen` `rs-join-mf`, known failure). Its join matches the model.
 - The regenerator model RS-decodes frame rows 0 to 17 of a first RS block cut by a datapath reset, where the RTL now flags them. No regenerator test covers that case.
 - The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
@@ -135,13 +132,14 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
 - `make coverage` is outside `make ci` and has not been run to the end. It builds every testbench again with coverage, and the instrumented builds were not measured within the CI budget (the encoder test went from 55 to 113 CPU seconds, and one instrumented build of the syndrome test was stopped after 20 CPU minutes). There are no whole-design line or branch figures and no cover point hit counts. Cover points C7 and C11 have no cover property, and the cover points are bound only in the top testbenches.
-- `.ci/run` is far above its budget of about 100 CPU minutes and 30 minutes wall. On a clean clone it took 231 CPU minutes and 58 minutes wall on 8 cores, so a two-core machine would come close to the 120-minute limit. The new top and regenerator runs, the proofs and the format check added to it, and no cut was kept, because neither a shared build of the two top testbenches nor a single elaboration of both tops could be measured to the end.
+- The CPU time of `.ci/run` sits at the budget of about 100 CPU minutes, not clearly below it. The final tree took 96.5 CPU minutes on 6 cores, and the same run spreads by about 10% from run to run (an earlier tree with one cut fewer took 111 on 6 cores and 109 on 2). About 37 of the 96.5 minutes are the simulations of the top and regenerator tests, which run at about 3 CPU seconds a block, and the tests of a commit-driven mode change must run at least 33 blocks because the switch lead is 32 to 62 blocks. The run on 8 cores was made with 6 (two were taken by another run), and the 2-core run was made on a tree before the last cut.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` has no slack figure. A flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds, and the static timing of `make synth-itr-own` (279,612 cells) did not finish. `cgf_itr_state` and `cgf_itr_flip` were not timed alone. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.47 million cells, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
-- No unit has been routed to the end. `make pnr-csr` was stopped in detailed routing after global routing had closed the both-resets path (+879 ps setup, +10 ps hold, worst over both corners). `scripts/pnr_report.py` has not read a finished run. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
-- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2 ps on the record write data of `cgf_rvt`. None has been through layout.
+- Only `cgf_csr` has been routed to the end with timing met (`make pnr-csr`, setup and hold met at both corners, no DRC violation). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-txf`, `pnr-rxa`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have no result yet. A layout run of 10,000 cells takes about 105 minutes wall with two threads on the shared machine, most of it in the router. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- `make pnr-regen_link` and `make pnr-pm` stopped after the clock tree with the old SDC, on hold at their input ports (-98 ps and -216 ps after hold repair reached its buffer limit, RSZ-0060). `syn/cgf.sdc` now gives the ports a minimum input delay of 250 ps, which includes the clock tree delay of the launching unit. With it `pnr-regen_link` routes with no DRC violation and +2,126 ps setup, but misses hold at the fast corner by 5.1 ps (-222 ps in all) on the write data of its pace ring macro (`fakeram7_128x64`), the path that had 0 ps before placement. `pnr-pm` has not been run again.
+- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2 ps on the record write data of `cgf_rvt`. None has been through layout yet. `cgf_enc` is too large to lay out here, the layout of `cgf_regen_link` stops before routing (its pace ring write data had +4.1 ps after placement), and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
 - The include files (`.vh`) are not in the Verible format check, and four of them differ from Verible's defaults.
