@@ -258,9 +258,7 @@ module cgf_txf (
   // Encoder run state. The encoder is held in reset from the cycle after a jump, which carries the
   // jump's own info word, until the request cycle of the next block start has ended, so that its
   // word 0 is taken. The ring has no reset, so the read made just before the jump still returns.
-  // The reset has a flop of its own because it drives the whole encoder reset tree.
   reg  txf_enc_run_q;
-  reg  txf_enc_rst_q;
   reg  txf_first_q;
   reg  txf_follow_rs_q;
   reg  txf_follow_prev_sf_q;
@@ -269,18 +267,16 @@ module cgf_txf (
   assign txf_enc_run_d = txf_jump ? 1'b0 : txf_blk_start ? 1'b1 : txf_enc_run_q;
   // The unit reset is ANDed in so that the encoder is in reset as soon as the unit is, before the
   // first clock edge of a simulation. The two never change in opposite directions together.
-  assign txf_enc_rst_n = rst_n & txf_enc_rst_q;
+  assign txf_enc_rst_n = rst_n & txf_enc_run_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txf_enc_run_q <= 1'b0;
-      txf_enc_rst_q <= 1'b0;
       txf_first_q <= 1'b1;
       txf_follow_rs_q <= 1'b0;
       txf_follow_prev_sf_q <= 1'b0;
     end else begin
       txf_enc_run_q <= txf_enc_run_d;
-      txf_enc_rst_q <= txf_enc_run_d;
       if (txf_blk_start) begin
         txf_first_q <= txf_jump | ~txf_enc_run_q;
         txf_follow_rs_q <= rgn_rs;
