@@ -8,7 +8,7 @@ VVP ?= vvp
 BCH_DIR := dv/unit/bch
 BCH_OUT := $(BUILD)/bch
 BCH_RTL := $(shell cat rtl/bch/cgf_bch.f)
-BCH_TB := dv/checkers/cgf_bch_chk.sv $(BCH_DIR)/tb_bch.sv $(BCH_DIR)/bch_ref.c
+BCH_TB := dv/checkers/cgf_bch_chk.sv dv/unit/cgf_first_fail.sv $(BCH_DIR)/tb_bch.sv $(BCH_DIR)/bch_ref.c
 BCH_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_bch $(VERILATOR_UNIT_OPT)
 
@@ -52,6 +52,6 @@ lint-bch:
 	$(SLANG) -Irtl/include --top cgf_bch $(BCH_RTL)
 	$(SLANG) -Irtl/include -D CGF_SMALL --top cgf_bch $(BCH_RTL)
 	$(SLANG) -Irtl/include -Idv/model --top tb_bch $(BCH_RTL) $(BCH_DIR)/tb_bch.sv \
-		dv/checkers/cgf_bch_chk.sv
+		dv/checkers/cgf_bch_chk.sv dv/unit/cgf_first_fail.sv
 	$(SLANG) -Irtl/include -D CGF_SMALL --top tb_bch $(BCH_RTL) $(BCH_DIR)/tb_bch.sv \
-		dv/checkers/cgf_bch_chk.sv
+		dv/checkers/cgf_bch_chk.sv dv/unit/cgf_first_fail.sv

@@ -115,13 +115,10 @@ module tb_bch;
   int model_checked = 0;
   int model_errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
-
-  always @(posedge clk)
-    if (first_fail && (errors != 0 || ref_errors != 0 || model_errors != 0))
-      $fatal(1, "FAIL tb_bch: stopped at the first failed check");
+  cgf_first_fail #(.NAME("tb_bch")) first_fail (
+      .clk   (clk),
+      .failed(errors != 0 || ref_errors != 0 || model_errors != 0)
+  );
 
   function automatic logic [3*CGF_M-1:0] pack_deg(int d0, int d1, int d2);
     logic [3*CGF_M-1:0] deg;

@@ -1,7 +1,7 @@
 # cgf_buf unit test and lint
 BUF_BUILD := $(BUILD)/buf
 BUF_RTL := $(shell cat rtl/buf/cgf_buf.f)
-BUF_TB := dv/checkers/cgf_buf_chk.sv dv/unit/buf/tb_buf.sv
+BUF_TB := dv/checkers/cgf_buf_chk.sv dv/unit/cgf_first_fail.sv dv/unit/buf/tb_buf.sv
 BUF_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_buf -MAKEFLAGS OPT_FAST=-O2
 

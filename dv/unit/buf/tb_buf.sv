@@ -279,13 +279,8 @@ module tb_buf;
   // Results
   int errors;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_buf")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_buf: stopped at the first failed check");
   int firsts;
   int outputs;
   int applied_words;

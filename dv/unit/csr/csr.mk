@@ -8,18 +8,18 @@ CSR_LOOP_RTL := rtl/lib/cgf_ram_1r1w.v rtl/csr/cgf_csr_loop.v
 
 .PHONY: test-csr lint-csr
 
-$(BUILD)/csr/Vtb_cgf_csr: $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/csr/tb_cgf_csr.sv
+$(BUILD)/csr/Vtb_cgf_csr: $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/cgf_first_fail.sv dv/unit/csr/tb_cgf_csr.sv
 	@mkdir -p $(BUILD)/csr
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include \
 	  --top-module tb_cgf_csr -Mdir $(BUILD)/csr -o Vtb_cgf_csr $(VERILATOR_UNIT_OPT) \
-	  $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/csr/tb_cgf_csr.sv \
+	  $(CSR_RTL) dv/checkers/cgf_csr_chk.sv dv/unit/cgf_first_fail.sv dv/unit/csr/tb_cgf_csr.sv \
 	  > $(BUILD)/csr/build.log 2>&1 || (tail -40 $(BUILD)/csr/build.log; exit 1)
 
-$(BUILD)/csr_loop/Vtb_cgf_csr_loop: $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.sv
+$(BUILD)/csr_loop/Vtb_cgf_csr_loop: $(CSR_LOOP_RTL) dv/unit/cgf_first_fail.sv dv/unit/csr/tb_cgf_csr_loop.sv
 	@mkdir -p $(BUILD)/csr_loop
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include \
 	  --top-module tb_cgf_csr_loop -Mdir $(BUILD)/csr_loop -o Vtb_cgf_csr_loop $(VERILATOR_UNIT_OPT) \
-	  $(CSR_LOOP_RTL) dv/unit/csr/tb_cgf_csr_loop.sv \
+	  $(CSR_LOOP_RTL) dv/unit/cgf_first_fail.sv dv/unit/csr/tb_cgf_csr_loop.sv \
 	  > $(BUILD)/csr_loop/build.log 2>&1 || (tail -40 $(BUILD)/csr_loop/build.log; exit 1)
 
 # The register header is compiled on its own so that it cannot rot

@@ -101,13 +101,8 @@ module tb_cgf_csr;
 
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_cgf_csr")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_cgf_csr: stopped at the first failed check");
   longint cycle = 0;
 
   initial forever #1 clk = ~clk;
@@ -281,6 +276,11 @@ module tb_cgf_csr;
     foreach (shadow[a]) expect_reg(a, shadow[a], what);
   endtask
 
+  task automatic write_shadowed(input int addr, input logic [31:0] data);
+    write_reg(addr, data);
+    shadow[addr] = data;
+  endtask
+
   // Datapath controls against the shadow registers
   task automatic check_controls(input string what);
     logic [511:0] mask;
@@ -364,8 +364,7 @@ module tb_cgf_csr;
   task automatic commit_case(input int lead, input logic mode, input logic [3:0] strb,
                              input bit expect_error, input bit expect_commit);
     int earlier;
-    write_reg(FEC_CTRL, {shadow[FEC_CTRL][31:14], 6'(lead), 7'd0, mode});
-    shadow[FEC_CTRL] = {shadow[FEC_CTRL][31:14], 6'(lead), 7'd0, mode};
+    write_shadowed(FEC_CTRL, {shadow[FEC_CTRL][31:14], 6'(lead), 7'd0, mode});
     earlier = commits;
     write_reg(FEC_CMD, 32'h1, strb, expect_error);
     wait_cycles(3);
@@ -429,8 +428,7 @@ module tb_cgf_csr;
     calm();
     write_reg(INT_STATUS, 32'h1FFF);
     expect_reg(INT_STATUS, 32'h0, "interrupts after clearing");
-    write_reg(INT_ENABLE, 32'h1FFF);
-    shadow[INT_ENABLE] = 32'h1FFF;
+    write_shadowed(INT_ENABLE, 32'h1FFF);
     for (int b = 0; b < INTS; b++) begin
       raise(b);
       @(negedge clk);
@@ -487,14 +485,12 @@ module tb_cgf_csr;
     expect_reg(INT_STATUS, 32'h0, "block done without the uncorrectable verdict");
 
     // Disabled bits are kept but raise no irq
-    write_reg(INT_ENABLE, 32'h1FFF & ~32'h8);
-    shadow[INT_ENABLE] = 32'h1FFF & ~32'h8;
+    write_shadowed(INT_ENABLE, 32'h1FFF & ~32'h8);
     raise(3);
     @(negedge clk);
     expect_reg(INT_STATUS, 32'h8, "disabled interrupt");
     if (irq !== 1'b0) fail("irq high for a disabled interrupt");
-    write_reg(INT_ENABLE, 32'h1FFF);
-    shadow[INT_ENABLE] = 32'h1FFF;
+    write_shadowed(INT_ENABLE, 32'h1FFF);
     @(negedge clk);
     @(negedge clk);
     if (irq !== 1'b1) fail("irq low after enabling a set interrupt");
@@ -615,14 +611,10 @@ module tb_cgf_csr;
     bit error;
     int waits;
 
-    write_reg(INJ_CTRL, 32'h0705_0003);
-    shadow[INJ_CTRL] = 32'h0705_0003;
-    write_reg(INJ_MASK0, 32'h8000_0001);
-    shadow[INJ_MASK0] = 32'h8000_0001;
-    write_reg(LOOP_CTRL, 32'h3);
-    shadow[LOOP_CTRL] = 32'h3;
-    write_reg(FEC_CTRL, 32'h0001_2801);
-    shadow[FEC_CTRL] = 32'h0001_2801;
+    write_shadowed(INJ_CTRL, 32'h0705_0003);
+    write_shadowed(INJ_MASK0, 32'h8000_0001);
+    write_shadowed(LOOP_CTRL, 32'h3);
+    write_shadowed(FEC_CTRL, 32'h0001_2801);
     write_reg(FEC_CMD, 32'h1);
     @(negedge clk);
     check_controls("before the register reset");
@@ -683,10 +675,8 @@ module tb_cgf_csr;
     int in_reset;
     int hold_end;
 
-    write_reg(SCRATCH, 32'hA5A5_5A5A);
-    shadow[SCRATCH] = 32'hA5A5_5A5A;
-    write_reg(INT_ENABLE, 32'h1FFF);
-    shadow[INT_ENABLE] = 32'h1FFF;
+    write_shadowed(SCRATCH, 32'hA5A5_5A5A);
+    write_shadowed(INT_ENABLE, 32'h1FFF);
     write_reg(INT_STATUS, 32'h1FFF);
     @(negedge clk);
     rst_n = 1'b0;

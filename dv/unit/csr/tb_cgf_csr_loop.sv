@@ -39,13 +39,8 @@ module tb_cgf_csr_loop;
 
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_cgf_csr_loop")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_cgf_csr_loop: stopped at the first failed check");
   longint cycle = 0;
 
   initial forever #1 clk = ~clk;

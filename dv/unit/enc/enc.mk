@@ -5,7 +5,7 @@ LINT_TARGETS += lint-enc
 
 ENC_RTL := rtl/lib/cgf_ram_1r1w.v rtl/enc/cgf_enc_row.v rtl/enc/cgf_enc_col.v rtl/enc/cgf_enc.v
 ENC_INC := -Irtl/include -Irtl/enc
-ENC_TB := dv/checkers/cgf_enc_chk.sv dv/unit/enc/tb_cgf_enc.sv dv/unit/enc/cgf_enc_ref.c
+ENC_TB := dv/unit/enc/tx_pattern_pkg.sv dv/checkers/cgf_enc_chk.sv dv/unit/cgf_first_fail.sv dv/unit/enc/tb_cgf_enc.sv dv/unit/enc/cgf_enc_ref.c
 
 .PHONY: test-enc lint-enc
 

@@ -1,5 +1,6 @@
 // Encoder unit test: info words and parity reads on the framer's line schedule
 module tb_cgf_enc;
+  import tx_pattern_pkg::*;
 
   import "DPI-C" function void enc_ref_init();
   import "DPI-C" function void enc_ref_info(
@@ -15,20 +16,11 @@ module tb_cgf_enc;
   import "DPI-C" function int enc_ref_check(input int blk);
   import "DPI-C" function int enc_ref_selftest(input int seed);
 
-  localparam int PERIOD = 374;
-  localparam int PERIOD_WORDS = 255;
   localparam int BLOCK_LINES = 2040;
   localparam int BLOCK_WORDS = 1912;
   localparam int PAR_WORDS = 128;
   localparam int ROW_PAR_WORDS = 57;
   localparam int WATCHDOG = 400000;
-
-  typedef enum int {
-    PAT_BURST,
-    PAT_SPREAD,
-    PAT_BUNCHED,
-    PAT_RANDOM
-  } pattern_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -60,13 +52,8 @@ module tb_cgf_enc;
 
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_cgf_enc")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_cgf_enc: stopped at the first failed check");
   int blocks_checked = 0;
   longint cycle = 0;
 
@@ -99,30 +86,6 @@ module tb_cgf_enc;
 
   // Request pattern of one gearbox period
   bit pattern[PERIOD];
-
-  function automatic void make_pattern(pattern_e kind, int seed);
-    int placed;
-    int order  [PERIOD];
-    case (kind)
-      PAT_BURST: foreach (pattern[i]) pattern[i] = 1'b1;
-      PAT_SPREAD:
-      foreach (pattern[i])
-      pattern[i] = ((i + 1) * PERIOD_WORDS) / PERIOD != (i * PERIOD_WORDS) / PERIOD;
-      PAT_BUNCHED: foreach (pattern[i]) pattern[i] = i < PERIOD_WORDS;
-      default: begin
-        void'($urandom(seed));
-        foreach (order[i]) order[i] = i;
-        for (int i = PERIOD - 1; i > 0; i--) begin
-          int j = $urandom_range(i, 0);
-          int t = order[i];
-          order[i] = order[j];
-          order[j] = t;
-        end
-        foreach (pattern[i]) pattern[i] = 1'b0;
-        for (placed = 0; placed < PERIOD_WORDS; placed++) pattern[order[placed]] = 1'b1;
-      end
-    endcase
-  endfunction
 
   // Latency bookkeeping, from the input cycle of the info word that completes a ring word
   longint info_cycle[BLOCK_WORDS];
@@ -167,7 +130,8 @@ module tb_cgf_enc;
     int pending_k = 0;
     int reads[int];
     int checked_before = blocks_checked;
-    make_pattern(kind, seed);
+    if (kind == PAT_RANDOM) void'($urandom(seed));
+    make_pattern(kind, pattern);
     void'($urandom(seed + 1));
     if (!cut) begin
       rst_n = 1'b0;

@@ -3,7 +3,7 @@ ITR_BUILD := $(BUILD)/itr
 ITR_INC := -Irtl/include -Irtl/itr
 ITR_RTL := $(shell cat rtl/itr/cgf_itr.f)
 ITR_TB := dv/unit/itr/itr_tb_pkg.sv dv/unit/itr/itr_bch_model.sv dv/checkers/cgf_itr_chk.sv \
-	dv/unit/itr/tb_itr.sv
+	dv/unit/cgf_first_fail.sv dv/unit/itr/tb_itr.sv
 # ITR_BCH=rtl runs the test against the solver unit, the default is the testbench solver model
 ITR_BCH ?= model
 ITR_BCH_SRC := $(if $(filter rtl,$(ITR_BCH)),$(wildcard rtl/bch/*.v))

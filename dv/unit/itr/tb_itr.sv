@@ -164,13 +164,7 @@ module tb_itr;
     end
   end
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
-
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_itr: stopped at the first failed check");
+  cgf_first_fail #(.NAME("tb_itr")) first_fail (.clk(clk), .failed(errors != 0));
 
   // Error bitmap E, and E XOR flips as seen from the design and from the reference decode
   bit err_map[int];
@@ -665,6 +659,13 @@ module tb_itr;
     end
   endfunction
 
+  // A block of n random errors and nothing else, at most row_cap in a row unless row_cap is 0
+  task automatic run_random(int n, int row_cap, blk_opt_t o);
+    err_map.delete();
+    random_errors(n, row_cap);
+    run_block(o);
+  endtask
+
   // Rows with five errors in columns that hold no other error
   function automatic void heavy_rows(int rows, int per_row, int first = 40, int step = 61);
     bit used_col[int];
@@ -744,9 +745,7 @@ module tb_itr;
     err_map.delete();
     run_block(opt("clean block", 1));
 
-    err_map.delete();
-    random_errors(30, 3);
-    run_block(opt("at most 3 per row", 1));
+    run_random(30, 3, opt("at most 3 per row", 1));
 
     err_map.delete();
     heavy_rows(3, 5, 2, 5);
@@ -765,44 +764,28 @@ module tb_itr;
     add_err(ROWS - 1, 0);
     run_block(opt("parity corners", 1));
 
-    err_map.delete();
-    random_errors(40, 0);
     o = opt("cut before hand_c");
     o.cut_after_b = 4;
-    run_block(o);
+    run_random(40, 0, o);
     err_map.delete();
     run_block(opt("clean after cut", 1));
-    err_map.delete();
-    random_errors(30, 3);
-    run_block(opt("correctable after cut", 1));
+    run_random(30, 3, opt("correctable after cut", 1));
 
-    err_map.delete();
-    random_errors(20, 3);
     o = opt("not ok at hand_c");
     o.ok_c = 0;
-    run_block(o);
-    err_map.delete();
-    random_errors(20, 3);
+    run_random(20, 3, o);
     o = opt("not ok at hand_b");
     o.ok_b = 0;
-    run_block(o);
-    err_map.delete();
-    random_errors(20, 3);
-    run_block(opt("correctable after not ok", 1));
+    run_random(20, 3, o);
+    run_random(20, 3, opt("correctable after not ok", 1));
 
-    err_map.delete();
-    random_errors(60, 0);
     o = opt("cut in column pass 3");
     o.cut_after_c = TAIL_CYCLES + 4 * HP_CYCLES + 2;
-    run_block(o);
-    err_map.delete();
-    random_errors(60, 0);
+    run_random(60, 0, o);
     o = opt("reset in row pass 2");
     o.reset_after_c = TAIL_CYCLES + HP_CYCLES + 3;
-    run_block(o);
-    err_map.delete();
-    random_errors(30, 3);
-    run_block(opt("correctable after reset", 1));
+    run_random(60, 0, o);
+    run_random(30, 3, opt("correctable after reset", 1));
 
     err_map.delete();
     heavy_rows(2, 4, 3, 7);
@@ -830,9 +813,7 @@ module tb_itr;
     err_map.delete();
     run_block(opt("clean block", 1));
 
-    err_map.delete();
-    random_errors(600, 3);
-    run_block(opt("at most 3 per row", 1));
+    run_random(600, 3, opt("at most 3 per row", 1));
 
     err_map.delete();
     heavy_rows(12, 5);
@@ -857,52 +838,34 @@ module tb_itr;
     run_block(opt("parity corners", 1));
 
     // Abandoned in row pass 1, then a clean and a correctable block
-    err_map.delete();
-    random_errors(1500, 0);
     o = opt("cut in row pass 1");
     o.cut_after_b = 30;
-    run_block(o);
+    run_random(1500, 0, o);
     err_map.delete();
     run_block(opt("clean after cut", 1));
-    err_map.delete();
-    random_errors(400, 3);
-    run_block(opt("correctable after cut", 1));
+    run_random(400, 3, opt("correctable after cut", 1));
 
     // Not ok at handoff C, after row pass 1 ran, and at handoff B
-    err_map.delete();
-    random_errors(300, 3);
     o = opt("not ok at hand_c");
     o.ok_c = 0;
-    run_block(o);
-    err_map.delete();
-    random_errors(300, 3);
+    run_random(300, 3, o);
     o = opt("not ok at hand_b");
     o.ok_b = 0;
-    run_block(o);
-    err_map.delete();
-    random_errors(300, 3);
-    run_block(opt("correctable after not ok", 1));
+    run_random(300, 3, o);
+    run_random(300, 3, opt("correctable after not ok", 1));
 
     // Cut in a column pass, and reset in a row pass
-    err_map.delete();
-    random_errors(2500, 0);
     o = opt("cut in column pass 3");
     o.cut_after_c = TAIL_CYCLES + 4 * HP_CYCLES + 30;
-    run_block(o);
-    err_map.delete();
-    random_errors(2500, 0);
+    run_random(2500, 0, o);
     o = opt("reset in row pass 2");
     o.reset_after_c = TAIL_CYCLES + HP_CYCLES + 50;
-    run_block(o);
-    err_map.delete();
-    random_errors(500, 3);
-    run_block(opt("correctable after reset", 1));
+    run_random(2500, 0, o);
+    run_random(500, 3, opt("correctable after reset", 1));
 
     // Random blocks at a few error counts
     foreach (error_counts[i]) begin
-      err_map.delete();
-      random_errors(error_counts[i], 0);
-      run_block(opt($sformatf("random %0d errors", error_counts[i])));
+      run_random(error_counts[i], 0, opt($sformatf("random %0d errors", error_counts[i])));
     end
 
     // Undos and vetoes: a full group of 3 undos per column, mixed undos, vetoes in passes 1 and 7
@@ -936,9 +899,7 @@ module tb_itr;
     end
 `endif
 
-    err_map.delete();
-    random_errors(300, 3);
-    run_block(opt("correctable after undo", 1));
+    run_random(300, 3, opt("correctable after undo", 1));
 `endif
 
     tick(20);

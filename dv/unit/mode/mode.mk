@@ -8,11 +8,11 @@ MODE_TESTS := tx:31 rx:32 rx:33 reset:34
 
 .PHONY: test-mode lint-mode
 
-$(BUILD)/mode/Vtb_mode: $(MODE_RTL) dv/unit/mode/tb_mode.sv rtl/include/cgf_frame.vh
+$(BUILD)/mode/Vtb_mode: $(MODE_RTL) dv/unit/cgf_first_fail.sv dv/unit/mode/tb_mode.sv rtl/include/cgf_frame.vh
 	@mkdir -p $(BUILD)/mode
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include \
 	  --top-module tb_mode -Mdir $(BUILD)/mode -o Vtb_mode $(VERILATOR_UNIT_OPT) \
-	  $(MODE_RTL) dv/unit/mode/tb_mode.sv > $(BUILD)/mode/build.log 2>&1 \
+	  $(MODE_RTL) dv/unit/cgf_first_fail.sv dv/unit/mode/tb_mode.sv > $(BUILD)/mode/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/mode/build.log; exit 1)
 
 test-mode: $(BUILD)/mode/Vtb_mode
@@ -29,4 +29,4 @@ test-mode: $(BUILD)/mode/Vtb_mode
 lint-mode:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include --top-module cgf_txf_mode rtl/txf/cgf_txf_mode.v
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include --top-module cgf_rxa_mode rtl/rxa/cgf_rxa_mode.v
-	$(SLANG) -q --timescale=1ns/100ps -Irtl/include --top tb_mode $(MODE_RTL) dv/unit/mode/tb_mode.sv
+	$(SLANG) -q --timescale=1ns/100ps -Irtl/include --top tb_mode $(MODE_RTL) dv/unit/cgf_first_fail.sv dv/unit/mode/tb_mode.sv

@@ -17,13 +17,8 @@ module tb_mode;
 
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_mode")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_mode: stopped at the first failed check");
   longint cycle = 0;
   int seed = 1;
   string test = "all";

@@ -1,14 +1,14 @@
 # cgf_pm unit test and lint
 PM_BUILD := $(BUILD)/pm
 PM_RTL := $(shell cat rtl/pm/cgf_pm.f)
-PM_TB := dv/checkers/cgf_pm_chk.sv dv/unit/pm/tb_pm.sv
+PM_TB := dv/checkers/cgf_pm_chk.sv dv/unit/cgf_first_fail.sv dv/unit/pm/tb_pm.sv
 PM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_pm -MAKEFLAGS OPT_FAST=-O2
 PM_SEEDS := 1 2 3
 
 # Buffer RS records to monitor row events
 PM_RS_RTL := rtl/lib/cgf_ram_1r1w.v rtl/buf/cgf_buf_rs.v rtl/pm/cgf_pm_popcnt.v rtl/pm/cgf_pm_rs.v
-PM_RS_TB := dv/unit/pm/tb_pm_rs.sv
+PM_RS_TB := dv/unit/cgf_first_fail.sv dv/unit/pm/tb_pm_rs.sv
 
 TEST_TARGETS += test-pm
 COV_FILES += $(foreach s,$(PM_SEEDS),$(COV_DIR)/pm-$(s).dat $(COV_DIR)/pm-rs-$(s).dat)

@@ -141,13 +141,8 @@ module tb_pm;
   longint watchdog = 6_000_000;
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_pm")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_pm: stopped at the first failed check");
   longint cycle = 0;
 
   // Blocks in flight per slot, and results due at the monitor's output

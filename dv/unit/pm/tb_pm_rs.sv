@@ -156,13 +156,7 @@ module tb_pm_rs;
   longint cycle = 0;
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
-
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_pm_rs: stopped at the first failed check");
+  cgf_first_fail #(.NAME("tb_pm_rs")) first_fail (.clk(clk), .failed(errors != 0));
 
   // Readout words in flight to the monitor input, by the falling edge count at which they reach
   // it. A word driven after rising edge k is at the outputs of cgf_buf_rs from edge k+8.

@@ -2,7 +2,7 @@
 
 RS_BUILD := $(BUILD)/rs
 RS_RTL_F := rtl/rs/cgf_rs.f
-RS_TB := dv/checkers/cgf_rs_chk.sv dv/unit/rs/tb_rs.sv
+RS_TB := dv/checkers/cgf_rs_chk.sv dv/unit/cgf_first_fail.sv dv/unit/rs/tb_rs.sv
 RS_SEED ?= 1
 
 TEST_TARGETS += test-rs

@@ -117,13 +117,8 @@ module tb_rs;
   int cyc = 0;
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_rs")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_rs: stopped at the first failed check");
   int seed = 1;
 
   always @(posedge clk) begin

@@ -4,7 +4,7 @@ RVT_INC := -Irtl/include -Irtl/itr
 RVT_RTL := $(shell cat rtl/rvt/cgf_rvt.f)
 RVT_ITR_RTL := $(shell cat rtl/itr/cgf_itr.f)
 RVT_TB := dv/unit/itr/itr_tb_pkg.sv dv/unit/itr/itr_bch_model.sv dv/checkers/cgf_itr_chk.sv \
-	dv/checkers/cgf_rvt_chk.sv dv/unit/rvt/tb_rvt.sv
+	dv/checkers/cgf_rvt_chk.sv dv/unit/cgf_first_fail.sv dv/unit/rvt/tb_rvt.sv
 RVT_SEED ?= 1
 # Seeded model blocks per BER
 RVT_BLOCKS ?= 2
@@ -30,7 +30,7 @@ test-rvt: test-rvt-small $(RVT_BUILD)/tb_rvt
 	@grep -q '^PASS tb_rvt' $(RVT_BUILD)/tb_rvt.log
 
 # Reduced build: cgf_rvt alone against the reverting rules, then a structural check of the netlist
-RVT_SMALL_TB := dv/unit/itr/itr_tb_pkg.sv dv/checkers/cgf_rvt_chk.sv dv/unit/rvt/tb_rvt_small.sv
+RVT_SMALL_TB := dv/unit/itr/itr_tb_pkg.sv dv/checkers/cgf_rvt_chk.sv dv/unit/cgf_first_fail.sv dv/unit/rvt/tb_rvt_small.sv
 
 $(RVT_BUILD)/small/tb_rvt_small: $(RVT_RTL) $(RVT_SMALL_TB) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(RVT_BUILD)/small

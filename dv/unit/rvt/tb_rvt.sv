@@ -168,13 +168,7 @@ module tb_rvt;
     if (cyc > WATCHDOG) $fatal(1, "FAIL tb_rvt: watchdog at cycle %0d", cyc);
   end
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
-
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_rvt: stopped at the first failed check");
+  cgf_first_fail #(.NAME("tb_rvt")) first_fail (.clk(clk), .failed(errors != 0));
 
   // Error pattern, and the flips that reach the bitmap side
   bit err_map[int];

@@ -75,13 +75,7 @@ module tb_rvt_small;
     if (cyc > Watchdog) $fatal(1, "FAIL tb_rvt_small: watchdog at cycle %0d", cyc);
   end
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
-
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_rvt_small: stopped at the first failed check");
+  cgf_first_fail #(.NAME("tb_rvt_small")) first_fail (.clk(clk), .failed(errors != 0));
 
   // Solver results of one group
   typedef struct {

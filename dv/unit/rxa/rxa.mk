@@ -10,14 +10,14 @@ RXA_MODEL_LIB := $(BUILD)/model/libcgf_model.so
 
 .PHONY: test-rxa lint-rxa
 
-$(BUILD)/rxa/Vtb_cgf_rxa: $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
+$(BUILD)/rxa/Vtb_cgf_rxa: $(RXA_RTL) dv/checkers/cgf_rxa_frame_chk.sv dv/checkers/cgf_rxa_chk.sv dv/unit/cgf_first_fail.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
   rtl/include/cgf_frame.vh rtl/include/cgf_sched.vh $(RXA_MODEL_LIB)
 	@mkdir -p $(BUILD)/rxa
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal $(RXA_INC) \
 	  --top-module tb_cgf_rxa -Mdir $(BUILD)/rxa -o Vtb_cgf_rxa -CFLAGS "-I$(CURDIR)/dv/model" \
 	  -MAKEFLAGS OPT_FAST=-O1 \
 	  -LDFLAGS "-L$(CURDIR)/$(BUILD)/model -Wl,-rpath,$(CURDIR)/$(BUILD)/model -lcgf_model -lm" \
-	  $(RXA_RTL) dv/checkers/cgf_rxa_chk.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
+	  $(RXA_RTL) dv/checkers/cgf_rxa_frame_chk.sv dv/checkers/cgf_rxa_chk.sv dv/unit/cgf_first_fail.sv dv/unit/rxa/tb_cgf_rxa.sv dv/unit/rxa/rxa_tx_model.c \
 	  > $(BUILD)/rxa/build.log 2>&1 || (tail -40 $(BUILD)/rxa/build.log; exit 1)
 
 test-rxa: $(BUILD)/rxa/Vtb_cgf_rxa

@@ -132,13 +132,8 @@ module tb_cgf_rxa;
   longint watchdog = 0;
   int errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_cgf_rxa")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_cgf_rxa: stopped at the first failed check");
   int n_truth_info = 0;
   int n_truth_par = 0;
   int n_false_sync = 0;

@@ -2,7 +2,7 @@
 
 SYN_BUILD := $(BUILD)/syn
 SYN_RTL_F := rtl/syn/cgf_syn.f
-SYN_TB := dv/checkers/cgf_syn_chk.sv dv/unit/syn/tb_cgf_syn.sv
+SYN_TB := dv/checkers/cgf_syn_chk.sv dv/unit/cgf_first_fail.sv dv/unit/syn/tb_cgf_syn.sv
 SYN_SEED ?= 1
 
 TEST_TARGETS += test-syn

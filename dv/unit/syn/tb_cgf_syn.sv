@@ -251,13 +251,8 @@ module tb_cgf_syn;
   int unsigned cyc;
   int errors;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
+  cgf_first_fail #(.NAME("tb_cgf_syn")) first_fail (.clk(clk), .failed(errors != 0));
 
-  always @(posedge clk)
-    if (first_fail && (errors != 0))
-      $fatal(1, "FAIL tb_cgf_syn: stopped at the first failed check");
   int checked_a;
   int checked_b;
   int checked_c;

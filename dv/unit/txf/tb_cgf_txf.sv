@@ -1,6 +1,7 @@
 // Transmit path test: framer and encoder against a bit-serial reference framer
 `timescale 1ns / 100ps
 module tb_cgf_txf;
+  import tx_pattern_pkg::*;
 
   import "DPI-C" function void txf_ref_reset(
     input int rand_en,
@@ -17,19 +18,10 @@ module tb_cgf_txf;
   import "DPI-C" function int txf_ref_flips();
 
   localparam int D_TX = 8;
-  localparam int PERIOD = 374;
-  localparam int PERIOD_WORDS = 255;
   localparam int FRAME_WORDS = 255;
   localparam int SLOTS = 239;
   localparam int BLOCK_LINES = 2040;
   localparam int WATCHDOG = 400000;
-
-  typedef enum int {
-    PAT_BURST,
-    PAT_SPREAD,
-    PAT_BUNCHED,
-    PAT_RANDOM
-  } pattern_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,13 +123,10 @@ module tb_cgf_txf;
   int model_compared = 0;
   int model_errors = 0;
 
-  // Stop at the first failed check when +first_fail is given
-  bit first_fail;
-  initial first_fail = $test$plusargs("first_fail");
-
-  always @(posedge clk)
-    if (first_fail && (errors != 0 || model_errors != 0))
-      $fatal(1, "FAIL tb_cgf_txf: stopped at the first failed check");
+  cgf_first_fail #(.NAME("tb_cgf_txf")) first_fail (
+      .clk   (clk),
+      .failed(errors != 0 || model_errors != 0)
+  );
 
   task automatic model_drain();
     bit [511:0] line;
@@ -179,28 +168,6 @@ module tb_cgf_txf;
   endfunction
 
   bit pattern[PERIOD];
-
-  function automatic void make_pattern(pattern_e kind);
-    int order[PERIOD];
-    case (kind)
-      PAT_BURST: foreach (pattern[i]) pattern[i] = 1'b1;
-      PAT_SPREAD:
-      foreach (pattern[i])
-      pattern[i] = ((i + 1) * PERIOD_WORDS) / PERIOD != (i * PERIOD_WORDS) / PERIOD;
-      PAT_BUNCHED: foreach (pattern[i]) pattern[i] = i < PERIOD_WORDS;
-      default: begin
-        foreach (order[i]) order[i] = i;
-        for (int i = PERIOD - 1; i > 0; i--) begin
-          int j = $urandom_range(i, 0);
-          int t = order[i];
-          order[i] = order[j];
-          order[j] = t;
-        end
-        foreach (pattern[i]) pattern[i] = 1'b0;
-        for (int i = 0; i < PERIOD_WORDS; i++) pattern[order[i]] = 1'b1;
-      end
-    endcase
-  endfunction
 
   // Output side: every line word goes to the reference in request order, and the delay from
   // request to line word is measured on each one
@@ -268,7 +235,7 @@ module tb_cgf_txf;
     int compared_before;
     int errors_before = errors;
     void'($urandom(cfg.seed));
-    make_pattern(cfg.kind);
+    make_pattern(cfg.kind, pattern);
     if (cfg.inject) begin
       for (int i = 0; i < 24; i++) mask[$urandom_range(511, 0)] = 1'b1;
       cfg_inj_rand_en   = 1'b1;

@@ -5,7 +5,7 @@ LINT_TARGETS += lint-txf
 
 TXF_RTL := rtl/scr/cgf_scr_key.v rtl/txf/cgf_txf_inj.v rtl/txf/cgf_txf_mode.v rtl/txf/cgf_txf.v
 TXF_TB_RTL := rtl/lib/cgf_ram_1r1w.v rtl/enc/cgf_enc_row.v rtl/enc/cgf_enc_col.v rtl/enc/cgf_enc.v $(TXF_RTL)
-TXF_TB := dv/checkers/cgf_enc_chk.sv dv/checkers/cgf_txf_chk.sv dv/unit/txf/tb_cgf_txf.sv \
+TXF_TB := dv/unit/enc/tx_pattern_pkg.sv dv/checkers/cgf_enc_chk.sv dv/checkers/cgf_txf_chk.sv dv/unit/cgf_first_fail.sv dv/unit/txf/tb_cgf_txf.sv \
 	dv/unit/enc/cgf_enc_ref.c dv/unit/txf/cgf_txf_ref.c
 
 .PHONY: test-txf lint-txf
