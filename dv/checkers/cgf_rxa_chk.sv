@@ -77,74 +77,29 @@ module cgf_rxa_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && started_q |-> !rxa_first && !rxa_info_valid && !rxa_par_valid);
 
-  // Frame state from the hunt hits and the wrong FAS bits at the locked position
-  localparam logic [1:0] HUNT = 2'd0;
-  localparam logic [1:0] PRESYNC = 2'd1;
-  localparam logic [1:0] SYNC = 2'd2;
-  localparam logic [7:0] WORD_LAST = 8'(CGF_FRAME_WORDS - 1);
-
-  logic [1:0] state_q;
-  logic [2:0] bad_q;
-  logic [7:0] word_q;
-  wire  [7:0] word_next = word_q == WORD_LAST ? 8'd0 : word_q + 8'd1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= HUNT;
-      bad_q   <= '0;
-      word_q  <= WORD_LAST;
-    end else if (word_s2) begin
-      word_q <= word_next;
-      if (state_q == HUNT) begin
-        if (hunt_hit) begin
-          state_q <= PRESYNC;
-          word_q  <= 8'd0;
-        end
-      end else if (word_next == 8'd0) begin
-        if (state_q == PRESYNC) begin
-          state_q <= fas_wrong == '0 ? SYNC : HUNT;
-          bad_q   <= '0;
-        end else if (fas_wrong <= 6'(CGF_FAS_TOL)) begin
-          bad_q <= '0;
-        end else if (bad_q == 3'd4) begin
-          state_q <= HUNT;
-          bad_q   <= '0;
-        end else begin
-          bad_q <= bad_q + 3'd1;
-        end
-      end
-    end
-  end
-
-  // OOF and LOF, from the runs of frames out of frame and in frame
+  // Frame state, OOF and LOF of the reference
+  logic in_frame;
   logic oof_q;
   logic lof_q;
-  int   out_run_q;
-  int   in_run_q;
-  wire  in_frame = state_q == SYNC;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oof_q     <= 1'b1;
-      lof_q     <= 1'b0;
-      out_run_q <= 0;
-      in_run_q  <= 0;
-    end else if (word_s3) begin
-      oof_q <= !in_frame;
-      if (word_q == 8'd0) begin
-        out_run_q <= in_frame ? 0 : out_run_q + 1;
-        in_run_q  <= in_frame ? in_run_q + 1 : 0;
-        if (!lof_q && !in_frame && out_run_q == LOF_FRAMES - 1) begin
-          lof_q    <= 1'b1;
-          in_run_q <= 0;
-        end
-        if (lof_q && in_frame && in_run_q == LOF_FRAMES - 1) begin
-          lof_q     <= 1'b0;
-          out_run_q <= 0;
-        end
-      end
-    end
-  end
+  cgf_rxa_frame_chk #(
+      .LOF_FRAMES(LOF_FRAMES)
+  ) u_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .word_s2  (word_s2),
+      .word_s3  (word_s3),
+      .hunt_hit (hunt_hit),
+      .fas_wrong(fas_wrong),
+      .state_q  (),
+      .bad_q    (),
+      .word_q   (),
+      .in_frame (in_frame),
+      .oof_q    (oof_q),
+      .lof_q    (lof_q),
+      .out_run_q(),
+      .in_run_q ()
+  );
 
   a_frame_sync :
   assert property (@(posedge clk) disable iff (!rst_n) sync_s3 == in_frame);

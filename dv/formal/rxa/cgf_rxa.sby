@@ -12,7 +12,7 @@ timeout 600
 smtbmc yices
 
 [script]
-frame: read_slang -I. cgf_scr_key.v cgf_rxa_scr.v cgf_rxa_fas.v cgf_rxa_unpack.v cgf_rxa_mode.v cgf_rxa.v cgf_rxa_fv.sv --top cgf_rxa_fv
+frame: read_slang -I. cgf_scr_key.v cgf_rxa_scr.v cgf_rxa_fas.v cgf_rxa_unpack.v cgf_rxa_mode.v cgf_rxa.v cgf_rxa_frame_chk.sv cgf_rxa_fv.sv --top cgf_rxa_fv
 frame: hierarchy -top cgf_rxa_fv
 frame: proc
 frame: cutpoint cgf_rxa_fas/w:hunt_hit cgf_rxa_fas/w:fas_wrong
@@ -28,5 +28,6 @@ rtl/rxa/cgf_rxa_fas.v
 rtl/rxa/cgf_rxa_unpack.v
 rtl/rxa/cgf_rxa_mode.v
 rtl/rxa/cgf_rxa.v
+dv/checkers/cgf_rxa_frame_chk.sv
 dv/formal/rxa/cgf_rxa_fv.sv
 dv/formal/rxa/cgf_rxa_mode_fv.sv

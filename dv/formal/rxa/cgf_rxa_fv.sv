@@ -8,10 +8,6 @@ module cgf_rxa_fv (
 );
 
   localparam int LOF_FRAMES = 2568;
-  localparam logic [7:0] WORD_LAST = 8'd254;
-  localparam logic [1:0] HUNT = 2'd0;
-  localparam logic [1:0] PRESYNC = 2'd1;
-  localparam logic [1:0] SYNC = 2'd2;
 
   wire sts_oof;
   wire sts_lof;
@@ -72,74 +68,34 @@ module cgf_rxa_fv (
     end
   end
 
-  wire found = u_rxa.u_fas.hunt_hit;
-  wire [5:0] wrong = u_rxa.u_fas.fas_wrong;
-
-  // Reference frame state. A word right after the last word of a frame is word 0 of the next,
-  // where FAS is due at the locked position.
+  // Reference frame state
   logic [1:0] state_q;
   logic [2:0] bad_q;
   logic [7:0] word_q;
-  wire [7:0] word_next = word_q == WORD_LAST ? 8'd0 : word_q + 8'd1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= HUNT;
-      bad_q   <= '0;
-      word_q  <= WORD_LAST;
-    end else if (word_s2) begin
-      word_q <= word_next;
-      if (state_q == HUNT) begin
-        if (found) begin
-          state_q <= PRESYNC;
-          word_q  <= 8'd0;
-        end
-      end else if (word_next == 8'd0) begin
-        if (state_q == PRESYNC) begin
-          state_q <= wrong == '0 ? SYNC : HUNT;
-          bad_q   <= '0;
-        end else if (wrong <= 6'd2) begin
-          bad_q <= '0;
-        end else if (bad_q == 3'd4) begin
-          // fifth errored FAS in a row
-          state_q <= HUNT;
-          bad_q   <= '0;
-        end else begin
-          bad_q <= bad_q + 3'd1;
-        end
-      end
-    end
-  end
-
-  // Reference OOF and LOF, with run lengths of frames out of frame and in frame
+  logic in_frame;
   logic oof_q;
   logic lof_q;
   logic [11:0] out_run_q;
   logic [11:0] in_run_q;
-  wire in_frame = state_q == SYNC;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oof_q     <= 1'b1;
-      lof_q     <= 1'b0;
-      out_run_q <= '0;
-      in_run_q  <= '0;
-    end else if (word_s3) begin
-      oof_q <= !in_frame;
-      if (word_q == 8'd0) begin
-        out_run_q <= in_frame ? 12'd0 : out_run_q + 12'd1;
-        in_run_q  <= in_frame ? in_run_q + 12'd1 : 12'd0;
-        if (!lof_q && !in_frame && 32'(out_run_q) == LOF_FRAMES - 1) begin
-          lof_q    <= 1'b1;
-          in_run_q <= '0;
-        end
-        if (lof_q && in_frame && 32'(in_run_q) == LOF_FRAMES - 1) begin
-          lof_q     <= 1'b0;
-          out_run_q <= '0;
-        end
-      end
-    end
-  end
+  cgf_rxa_frame_chk #(
+      .LOF_FRAMES(LOF_FRAMES)
+  ) u_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .word_s2  (word_s2),
+      .word_s3  (word_s3),
+      .hunt_hit (u_rxa.u_fas.hunt_hit),
+      .fas_wrong(u_rxa.u_fas.fas_wrong),
+      .state_q  (state_q),
+      .bad_q    (bad_q),
+      .word_q   (word_q),
+      .in_frame (in_frame),
+      .oof_q    (oof_q),
+      .lof_q    (lof_q),
+      .out_run_q(out_run_q),
+      .in_run_q (in_run_q)
+  );
 
   always_ff @(posedge clk) begin
     if (rst_n && !init) begin
@@ -150,7 +106,7 @@ module cgf_rxa_fv (
       // Frame position, state and counts of the aligner against the reference
       a_word : assert (u_rxa.u_fas.rxa_fword_s3 == word_q);
       a_state : assert (u_rxa.u_fas.rxa_state_q == state_q && u_rxa.u_fas.rxa_err_q == bad_q);
-      a_reference : assert (state_q != 2'd3 && bad_q <= 3'd4 && (state_q == SYNC || bad_q == '0));
+      a_reference : assert (state_q != 2'd3 && bad_q <= 3'd4 && (in_frame || bad_q == '0));
       a_valid : assert (u_rxa.u_fas.rxa_valid_s2 == word_s2 && u_rxa.rxa_valid_s3 == word_s3);
       a_lof_count : assert (u_rxa.u_unpack.rxa_lof_cnt_q == (lof_q ? in_run_q : out_run_q));
       a_run_bound : assert (32'(lof_q ? in_run_q : out_run_q) < LOF_FRAMES);
