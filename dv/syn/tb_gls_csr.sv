@@ -71,18 +71,8 @@ module tb_gls_csr;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Both copies see the same ports
+  // Both copies see the same inputs, connected by name
   cgf_csr_gate u_gate (
-      .clk(clk),
-      .rst_n(rst_n),
-      .presetn(presetn),
-      .psel(psel),
-      .penable(penable),
-      .paddr(paddr),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
       .prdata(gate_prdata),
       .pready(gate_out[0]),
       .pslverr(gate_out[1]),
@@ -104,43 +94,12 @@ module tb_gls_csr;
       .csr_loop_client(gate_out[562]),
       .csr_sd_thr(gate_out[594:563]),
       .csr_sf_thr(gate_out[626:595]),
-      .sts_oof(sts_oof),
-      .sts_lof(sts_lof),
-      .sts_oom(sts_oom),
-      .sts_sd(sts_sd),
-      .sts_sf(sts_sf),
-      .sts_tx_underrun(sts_tx_underrun),
-      .sts_flip_oob(sts_flip_oob),
-      .sts_fec_mode_tx(sts_fec_mode_tx),
-      .sts_fec_mode_rx(sts_fec_mode_rx),
-      .sts_fec_pending(sts_fec_pending),
-      .sts_inj_count(sts_inj_count),
-      .sts_tx_discard(sts_tx_discard),
-      .sts_rs_corrected(sts_rs_corrected),
-      .sts_rs_uncorrectable(sts_rs_uncorrectable),
-      .buf_pm_done(buf_pm_done),
-      .buf_pm_done_decoded(buf_pm_done_decoded),
-      .buf_pm_done_uncorr(buf_pm_done_uncorr),
-      .txf_info_valid(txf_info_valid),
-      .txf_s_tvalid(txf_s_tvalid),
-      .txf_s_tready(txf_s_tready),
-      .pm_lat_valid(pm_lat_valid),
-      .pm_latched(pm_latched)
+      .*
   );
 
   cgf_csr #(
       .PM_REGS(PM_REGS)
   ) u_rtl (
-      .clk(clk),
-      .rst_n(rst_n),
-      .presetn(presetn),
-      .psel(psel),
-      .penable(penable),
-      .paddr(paddr),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
       .prdata(rtl_prdata),
       .pready(rtl_out[0]),
       .pslverr(rtl_out[1]),
@@ -162,28 +121,7 @@ module tb_gls_csr;
       .csr_loop_client(rtl_out[562]),
       .csr_sd_thr(rtl_out[594:563]),
       .csr_sf_thr(rtl_out[626:595]),
-      .sts_oof(sts_oof),
-      .sts_lof(sts_lof),
-      .sts_oom(sts_oom),
-      .sts_sd(sts_sd),
-      .sts_sf(sts_sf),
-      .sts_tx_underrun(sts_tx_underrun),
-      .sts_flip_oob(sts_flip_oob),
-      .sts_fec_mode_tx(sts_fec_mode_tx),
-      .sts_fec_mode_rx(sts_fec_mode_rx),
-      .sts_fec_pending(sts_fec_pending),
-      .sts_inj_count(sts_inj_count),
-      .sts_tx_discard(sts_tx_discard),
-      .sts_rs_corrected(sts_rs_corrected),
-      .sts_rs_uncorrectable(sts_rs_uncorrectable),
-      .buf_pm_done(buf_pm_done),
-      .buf_pm_done_decoded(buf_pm_done_decoded),
-      .buf_pm_done_uncorr(buf_pm_done_uncorr),
-      .txf_info_valid(txf_info_valid),
-      .txf_s_tvalid(txf_s_tvalid),
-      .txf_s_tready(txf_s_tready),
-      .pm_lat_valid(pm_lat_valid),
-      .pm_latched(pm_latched)
+      .*
   );
 
   task fail(input [8*64-1:0] what);
