@@ -9,15 +9,6 @@ module tb_cgf_regen;
   localparam int COMMIT_WORD = 600;
   localparam int PRINT_LIMIT = 40;
 
-  localparam int REG_ID = 'h000;
-  localparam int REG_SCRATCH = 'h004;
-  localparam int REG_FEC_CTRL = 'h008;
-  localparam int REG_FEC_CMD = 'h00C;
-  localparam int REG_STATUS = 'h080;
-  localparam int REG_INT_STATUS = 'h090;
-  localparam int REG_INT_ENABLE = 'h094;
-  localparam logic [31:0] ID_VALUE = 32'h4347_4601;
-  localparam logic [31:0] SCRATCH_VALUE = 32'h5CA7_C4ED;
   localparam int INT_LOF = 1;
   localparam int INT_TX_UNDERRUN = 6;
   localparam int INT_TX_DISCARD = 7;
@@ -90,79 +81,6 @@ module tb_cgf_regen;
     output int ais_frames,
     output int ais_ann_bad
   );
-
-  // Gearbox whose every word is drawn over the full jitter range. The drawn cycles are sent in order, so a
-  // word takes -J only where the words before it leave room, which bunched gaps do after the gap.
-  class regen_gearbox;
-    cgf_gearbox pattern;
-    int jitter;
-    cgf_rng rng;
-    longint origin;
-    longint drawn;
-    longint words;
-    longint last_cycle;
-    longint next_cycle;
-    longint early_words;
-    longint late_words;
-    longint draws[$];
-
-    function new(placement_e placement, longint unsigned place_seed, int jitter_cycles,
-                 longint unsigned jitter_seed, longint first_cycle);
-      pattern = new(placement, place_seed, 0, jitter_seed, first_cycle);
-      jitter = jitter_cycles;
-      rng = new(jitter_seed);
-      origin = first_cycle + jitter;
-      drawn = 0;
-      words = 0;
-      last_cycle = -1;
-      early_words = 0;
-      late_words = 0;
-      next_cycle = place();
-    endfunction
-
-    function longint nominal(longint word);
-      return origin + (word / CGF_GB_WORDS) * CGF_GB_PERIOD + pattern.word_cycle[word%CGF_GB_WORDS];
-    endfunction
-
-    // Either end of the range is drawn a quarter of the time each, the rest evenly
-    function int draw();
-      int pick = rng.range(0, 3);
-      if (pick == 0) return -jitter;
-      if (pick == 1) return jitter;
-      return rng.range(-jitter, jitter);
-    endfunction
-
-    // The earliest draw is final once no later word can be drawn before it
-    function longint place();
-      longint at;
-      longint move;
-      while (draws.size() == 0 || nominal(drawn) - jitter <= draws[0]) begin
-        longint cycle_drawn = nominal(drawn) + (jitter > 0 ? draw() : 0);
-        int k = draws.size();
-        while (k > 0 && draws[k-1] > cycle_drawn) k--;
-        draws.insert(k, cycle_drawn);
-        drawn++;
-      end
-      at = draws.pop_front();
-      if (at <= last_cycle) at = last_cycle + 1;
-      move = at - nominal(words);
-      if (move > jitter || move < -jitter)
-        $fatal(1, "FAIL: gearbox word %0d moved by %0d cycles", words, move);
-      if (jitter > 0 && move == -jitter) early_words++;
-      if (jitter > 0 && move == jitter) late_words++;
-      return at;
-    endfunction
-
-    function bit tick(longint cycle);
-      if (cycle > next_cycle)
-        $fatal(1, "FAIL: gearbox word due in cycle %0d asked for in cycle %0d", next_cycle, cycle);
-      if (cycle != next_cycle) return 1'b0;
-      last_cycle = next_cycle;
-      words++;
-      next_cycle = place();
-      return 1'b1;
-    endfunction
-  endclass
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -283,7 +201,7 @@ module tb_cgf_regen;
   chandle chan;
   chandle model;
   chandle check;
-  regen_gearbox rx_gearbox;
+  cgf_gearbox rx_gearbox;
   int epoch = 0;
   longint far_slot = 0;
   int far_mode = 0;
@@ -346,11 +264,6 @@ module tb_cgf_regen;
     if (loud || errors <= PRINT_LIMIT)
       $display("FAIL: %s (%s, cycle %0d)", message, test_name, cycle);
   endtask
-
-  function automatic int first_diff(input bit [511:0] a, input bit [511:0] b);
-    for (int k = 511; k >= 0; k--) if (a[k] != b[k]) return k;
-    return -1;
-  endfunction
 
   function automatic int apb_push(input bit write, input int addr, input logic [31:0] data);
     return apb.push(write, addr, data);
@@ -872,7 +785,7 @@ module tb_cgf_regen;
     presetn = 1'b0;
     read_args();
     read_case_args();
-    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2);
+    rx_gearbox = new(placement, place_seed, jitter, seed + 202, 2, .scatter_mode(1'b1));
     start_epoch();
 
     forever begin

@@ -86,6 +86,23 @@ package cgf_top_pkg;
   localparam int LATENCY_LIMIT = 1536;
   localparam int ENC_LATENCY_LIMIT = 64;
 
+  // Register map
+  localparam int REG_ID = 'h000;
+  localparam int REG_SCRATCH = 'h004;
+  localparam int REG_FEC_CTRL = 'h008;
+  localparam int REG_FEC_CMD = 'h00C;
+  localparam int REG_LOOP_CTRL = 'h010;
+  localparam int REG_INJ_CTRL = 'h014;
+  localparam int REG_INJ_THR = 'h018;
+  localparam int REG_SD_THR = 'h020;
+  localparam int REG_SF_THR = 'h024;
+  localparam int REG_INJ_MASK0 = 'h040;
+  localparam int REG_STATUS = 'h080;
+  localparam int REG_INT_STATUS = 'h090;
+  localparam int REG_INT_ENABLE = 'h094;
+  localparam logic [31:0] ID_VALUE = 32'h4347_4601;
+  localparam logic [31:0] SCRATCH_VALUE = 32'h5CA7_C4ED;
+
   typedef enum int {
     PLACE_SPREAD,
     PLACE_SHORT,
@@ -135,10 +152,14 @@ package cgf_top_pkg;
     longint batch_at[$];
     longint batch_nominal[$];
     bit stretch;
+    // Words drawn so far and their drawn cycles in order, with scatter
+    bit scatter;
+    longint drawn;
+    longint draws[$];
 
     function new(placement_e placement, longint unsigned place_seed, int jitter_cycles,
                  longint unsigned jitter_seed, longint first_cycle, bit wander_mode = 1'b0,
-                 bit stretch_mode = 1'b0);
+                 bit stretch_mode = 1'b0, bit scatter_mode = 1'b0);
       bit slot[CGF_GB_PERIOD];
       int order[CGF_GB_PERIOD];
       int count = 0;
@@ -174,6 +195,8 @@ package cgf_top_pkg;
       jitter = jitter_cycles;
       wander = wander_mode;
       stretch = stretch_mode;
+      scatter = scatter_mode;
+      drawn = 0;
       offset = 0;
       target = jitter;
       last_nominal = -1;
@@ -188,6 +211,10 @@ package cgf_top_pkg;
 
     function longint nominal_of(longint period, int index);
       return origin + period * CGF_GB_PERIOD + word_cycle[index];
+    endfunction
+
+    function longint word_nominal(longint word);
+      return nominal_of(word / CGF_GB_WORDS, int'(word % CGF_GB_WORDS));
     endfunction
 
     // Draws for a whole period, every word from -J to +J. A backward pass pulls earlier words ahead of
@@ -221,6 +248,7 @@ package cgf_top_pkg;
       longint nominal;
       longint at;
       int move = 0;
+      if (scatter) return place_scattered();
       if (jitter > 0 && !wander) begin
         if (batch_at.size() == 0) fill_batch(words / CGF_GB_WORDS);
         at = batch_at.pop_front();
@@ -238,6 +266,37 @@ package cgf_top_pkg;
       if (jitter > 0 && at == nominal - jitter) early_words++;
       if (jitter > 0 && at == nominal + jitter) late_words++;
       last_nominal = nominal;
+      return at;
+    endfunction
+
+    // With scatter, every word is drawn on its own over -J to +J and the drawn cycles are sent in order,
+    // so a word takes -J only where the words before it leave room (bunched gaps do, after the gap).
+    // Either end of the range is drawn a quarter of the time each, the rest evenly.
+    function int scatter_draw();
+      int pick = rng.range(0, 3);
+      if (pick == 0) return -jitter;
+      if (pick == 1) return jitter;
+      return rng.range(-jitter, jitter);
+    endfunction
+
+    // The earliest draw is final once no later word can be drawn before it
+    function longint place_scattered();
+      longint at;
+      longint move;
+      while (draws.size() == 0 || word_nominal(drawn) - jitter <= draws[0]) begin
+        longint cycle_drawn = word_nominal(drawn) + (jitter > 0 ? scatter_draw() : 0);
+        int k = draws.size();
+        while (k > 0 && draws[k-1] > cycle_drawn) k--;
+        draws.insert(k, cycle_drawn);
+        drawn++;
+      end
+      at = draws.pop_front();
+      if (at <= last_cycle) at = last_cycle + 1;
+      move = at - word_nominal(words);
+      if (move > jitter || move < -jitter)
+        $fatal(1, "FAIL: gearbox word %0d moved by %0d cycles", words, move);
+      if (jitter > 0 && move == -jitter) early_words++;
+      if (jitter > 0 && move == jitter) late_words++;
       return at;
     endfunction
 
@@ -398,6 +457,12 @@ package cgf_top_pkg;
       return "";
     endfunction
   endclass
+
+  // Highest bit in which two line words differ, -1 if none
+  function automatic int first_diff(input bit [511:0] seen, input bit [511:0] want);
+    for (int b = 511; b >= 0; b--) if (seen[b] != want[b]) return b;
+    return -1;
+  endfunction
 
   // Client payload of info slot n
   function automatic bit [511:0] client_word(longint unsigned seed, longint n);

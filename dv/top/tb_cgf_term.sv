@@ -389,11 +389,6 @@ module tb_cgf_term;
       $display("FAIL: %s (%s, cycle %0d)", message, test_name, cycle);
   endtask
 
-  function automatic int first_diff(input bit [511:0] seen, input bit [511:0] want);
-    for (int b = 511; b >= 0; b--) if (seen[b] != want[b]) return b;
-    return -1;
-  endfunction
-
   function automatic longint key_of(input longint block);
     return longint'(epoch) * BLOCK_KEY + block;
   endfunction
@@ -1292,6 +1287,23 @@ module tb_cgf_term;
     end
   endtask
 
+  // Status of a received block in the model, 0 when the model has one
+  typedef struct {
+    int mode;
+    int bypass;
+    int corrected;
+    int uncorr;
+    int vote_mode;
+    int vote_dist;
+    int vote_count;
+  } rx_status_t;
+
+  function automatic int rx_status(input longint block, output rx_status_t status);
+    status = '{default: 0};
+    return cgf_dpi_rx_block_status(model_rx, int'(block), status.mode, status.bypass, status.corrected,
+                                   status.uncorr, status.vote_mode, status.vote_dist, status.vote_count);
+  endfunction
+
   // Requests, the bypass port and the receive mode, once per cycle
   task automatic drive_fec();
     cfg_fec_commit <= 1'b0;
@@ -1314,29 +1326,15 @@ module tb_cgf_term;
     fec_rx_word = rx_words;
     begin
       longint block = rx_words / CGF_BLK_WORDS;
+      rx_status_t status;
       int mode;
-      int bypass;
-      int corrected;
-      int uncorr;
-      int vote_mode;
-      int vote_dist;
-      int vote_count;
       int sent_mode;
       cfg_fec_bypass <= bypass_of(block + 1);
       if (block < 2) return;
       sent_mode = far_rs ? far_block_mode[block] : tx_block_mode[block];
-      if (cgf_dpi_rx_block_status(
-              model_rx,
-              int'(block),
-              mode,
-              bypass,
-              corrected,
-              uncorr,
-              vote_mode,
-              vote_dist,
-              vote_count
-          ) != 0)
+      if (rx_status(block, status) != 0)
         fail($sformatf("model has no status for received block %0d", block));
+      mode = status.mode;
       if (mode != sent_mode)
         fail($sformatf("model receiver in mode %0d on block %0d, sent in mode %0d", mode, block, sent_mode), 1'b1);
       if (sts_fec_mode_rx != 1'(mode))
@@ -1388,19 +1386,10 @@ module tb_cgf_term;
   task automatic fec_model_counts(input longint first, input longint last, inout longint corrected,
                                   inout longint uncorr);
     for (longint b = first; b <= last; b++) begin
-      int mode;
-      int bypass;
-      int c;
-      int u;
-      int vote_mode;
-      int vote_dist;
-      int vote_count;
-      if (cgf_dpi_rx_block_status(
-              model_rx, int'(b), mode, bypass, c, u, vote_mode, vote_dist, vote_count
-          ) != 0)
-        continue;
-      corrected += c;
-      uncorr += u;
+      rx_status_t status;
+      if (rx_status(b, status) != 0) continue;
+      corrected += status.corrected;
+      uncorr += status.uncorr;
     end
   endtask
 
@@ -1453,22 +1442,12 @@ module tb_cgf_term;
     foreach (cw_errors[key]) begin
       longint frow = key / RS_WAYS;
       longint block = frow / CGF_BLK_FROWS;
-      int mode;
-      int prev_mode;
-      int bypass;
-      int c;
-      int u;
-      int vote_mode;
-      int vote_dist;
-      int vote_count;
+      rx_status_t prev;
+      rx_status_t status;
       if (block < 1 || block > last_block) continue;
-      void'(cgf_dpi_rx_block_status(
-          model_rx, int'(block) - 1, prev_mode, bypass, c, u, vote_mode, vote_dist, vote_count
-      ));
-      void'(cgf_dpi_rx_block_status(
-          model_rx, int'(block), mode, bypass, c, u, vote_mode, vote_dist, vote_count
-      ));
-      if (mode != 1 || (frow % CGF_BLK_FROWS < CGF_PAR_LAG && prev_mode != 1)) continue;
+      void'(rx_status(block - 1, prev));
+      void'(rx_status(block, status));
+      if (status.mode != 1 || (frow % CGF_BLK_FROWS < CGF_PAR_LAG && prev.mode != 1)) continue;
       if (cw_errors[key] == 8) with_8++;
       if (cw_errors[key] == 9) with_9++;
       if (cw_errors[key] > 9) above_9++;
@@ -1694,19 +1673,10 @@ module tb_cgf_term;
 
   // Mode of a received block in the model, -1 before the block starts
   function automatic int block_mode(input longint block);
-    int mode;
-    int bypass;
-    int corrected;
-    int uncorr;
-    int vote_mode;
-    int vote_dist;
-    int vote_count;
+    rx_status_t status;
     if (block < 0 || model_rx == null) return -1;
-    if (cgf_dpi_rx_block_status(
-            model_rx, int'(block), mode, bypass, corrected, uncorr, vote_mode, vote_dist, vote_count
-        ) != 0)
-      return -1;
-    return mode;
+    if (rx_status(block, status) != 0) return -1;
+    return status.mode;
   endfunction
 
   // Every frame row of an RS block is counted. Rows 0 to 17 after a super-FEC block carry that block's
@@ -1901,21 +1871,6 @@ module tb_cgf_term;
 
   // Register port. The cfg_* variables are the tests' view of the controls, and every change is
   // copied into its register through the queue below. Reads wait in the same queue.
-  localparam int REG_ID = 'h000;
-  localparam int REG_SCRATCH = 'h004;
-  localparam int REG_FEC_CTRL = 'h008;
-  localparam int REG_FEC_CMD = 'h00C;
-  localparam int REG_LOOP_CTRL = 'h010;
-  localparam int REG_INJ_CTRL = 'h014;
-  localparam int REG_INJ_THR = 'h018;
-  localparam int REG_SD_THR = 'h020;
-  localparam int REG_SF_THR = 'h024;
-  localparam int REG_INJ_MASK0 = 'h040;
-  localparam int REG_STATUS = 'h080;
-  localparam int REG_INT_STATUS = 'h090;
-  localparam int REG_INT_ENABLE = 'h094;
-  localparam logic [31:0] ID_VALUE = 32'h4347_4601;
-  localparam logic [31:0] SCRATCH_VALUE = 32'h5CA7_C4ED;
   localparam int INTS = 13;
 
   cgf_apb apb = new();
@@ -2115,17 +2070,9 @@ module tb_cgf_term;
       foreach (int_windows[b][i])
         if (int_windows[b][i].hi >= int_cleared[b] - INT_SLACK && int_windows[b][i].lo <= at) bits[b] = 1'b1;
     foreach (rx_block_cycle[key]) begin
-      int mode;
-      int bypass;
-      int corrected;
-      int uncorr;
-      int vote_mode;
-      int vote_dist;
-      int vote_count;
+      rx_status_t status;
       if (key / BLOCK_KEY != epoch || out_last_cycle.exists(key)) continue;
-      if (cgf_dpi_rx_block_status(model_rx, int'(key % BLOCK_KEY), mode, bypass, corrected, uncorr, vote_mode,
-                                  vote_dist, vote_count) != 0 || uncorr != 0)
-        bits[11] = 1'b1;
+      if (rx_status(key % BLOCK_KEY, status) != 0 || status.uncorr != 0) bits[11] = 1'b1;
     end
     return bits;
   endfunction
@@ -2134,21 +2081,15 @@ module tb_cgf_term;
   // sets UNCORR 1,156 cycles later. A block that may be cut or undecoded only may, and RS blocks never.
   task automatic int_block_out(input longint block, input longint key);
     int mode = block_mode(block);
-    int bypass;
-    int corrected;
-    int uncorr;
-    int vote_mode;
-    int vote_dist;
-    int vote_count;
+    rx_status_t status;
     out_last_cycle[key] = cycle;
     if (mode != 1 && class_of(block) == CLASS_DECODED && stats[key].model_uncorr > 0)
       int_event(3, cycle + UNCORR_DELAY - INT_SLACK, cycle + UNCORR_DELAY + INT_SLACK + 1);
     else if (mode != 1 && class_of(block) != CLASS_DECODED)
       int_event(3, cycle - 4 * CGF_BLK_INFO_WORDS, cycle + UNCORR_DELAY + INT_SLACK + 1, 1'b0);
-    if (cgf_dpi_rx_block_status(model_rx, int'(block), mode, bypass, corrected, uncorr, vote_mode, vote_dist,
-                                vote_count) != 0)
+    if (rx_status(block, status) != 0)
       int_event(11, rx_block_cycle.exists(key) ? rx_block_cycle[key] : 0, cycle, 1'b0);
-    else if (uncorr != 0)
+    else if (status.uncorr != 0)
       int_event(11, rx_block_cycle.exists(key) ? rx_block_cycle[key] : 0, cycle,
                 class_of(block) == CLASS_DECODED && rx_block_cycle.exists(key));
   endtask
