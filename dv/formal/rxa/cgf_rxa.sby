@@ -15,7 +15,8 @@ smtbmc yices
 frame: read_slang -I. cgf_scr_key.v cgf_rxa_scr.v cgf_rxa_fas.v cgf_rxa_unpack.v cgf_rxa_mode.v cgf_rxa.v cgf_rxa_frame_chk.sv cgf_rxa_fv.sv --top cgf_rxa_fv
 frame: hierarchy -top cgf_rxa_fv
 frame: proc
-frame: cutpoint cgf_rxa_fas/w:hunt_hit cgf_rxa_fas/w:fas_wrong
+frame: select -assert-count 2 cgf_rxa_fv/w:u_rxa.u_fas.hunt_hit cgf_rxa_fv/w:u_rxa.u_fas.fas_wrong
+frame: cutpoint cgf_rxa_fv/w:u_rxa.u_fas.hunt_hit cgf_rxa_fv/w:u_rxa.u_fas.fas_wrong
 mode: read_slang -I. cgf_rxa_mode.v cgf_rxa_mode_fv.sv --top cgf_rxa_mode_fv
 frame: prep -top cgf_rxa_fv
 mode: prep -top cgf_rxa_mode_fv
