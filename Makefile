@@ -42,6 +42,10 @@ endif
 # is compiled without optimization (Verilator's slow-path code already is)
 VERILATOR_UNIT_OPT := -MAKEFLAGS OPT_FAST=-O0
 
+# The encoder, transmit framer and RS testbenches run long enough at -O0 that -O1 pays for its longer
+# compile (test-rs ran 74 CPU s at -O0 and 5 s at -O1)
+VERILATOR_UNIT_RUN_OPT := -MAKEFLAGS OPT_FAST=-O1
+
 # Loops of more than eight passes stay rolled in the testbenches of the large units (the top builds do
 # the same, see dv/top/top.mk). The 16-lane and 30-bit loops of cgf_rs, cgf_itr and cgf_rvt would
 # otherwise be written out into long flat functions that dominate their compile time.

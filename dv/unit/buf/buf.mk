@@ -2,8 +2,9 @@
 BUF_BUILD := $(BUILD)/buf
 BUF_RTL := $(shell cat rtl/buf/cgf_buf.f)
 BUF_TB := dv/checkers/cgf_buf_chk.sv dv/unit/buf/tb_buf.sv
+# The runs take as long at -O1 as at -O2, and the builds take about half the CPU time
 BUF_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-	--x-assign unique --x-initial unique --top-module tb_buf -MAKEFLAGS OPT_FAST=-O2
+	--x-assign unique --x-initial unique --top-module tb_buf -MAKEFLAGS OPT_FAST=-O1
 
 # Seed, gearbox placement and scenario of each run
 BUF_RUNS := 1:spread: 2:bunched: 3:random: 4:spread:+reset 5:bunched:+resync

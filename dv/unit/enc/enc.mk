@@ -14,7 +14,7 @@ $(BUILD)/enc/Vtb_cgf_enc: $(ENC_RTL) $(ENC_TB) dv/unit/enc/cgf_enc_ref.h \
 	@mkdir -p $(BUILD)/enc
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal $(ENC_INC) \
 	  --top-module tb_cgf_enc -Mdir $(BUILD)/enc -o Vtb_cgf_enc \
-	  -CFLAGS "-I$(CURDIR)/dv/unit/enc" $(VERILATOR_UNIT_OPT) \
+	  -CFLAGS "-I$(CURDIR)/dv/unit/enc" $(VERILATOR_UNIT_RUN_OPT) \
 	  $(ENC_RTL) $(ENC_TB) \
 	  > $(BUILD)/enc/build.log 2>&1 || (tail -40 $(BUILD)/enc/build.log; exit 1)
 

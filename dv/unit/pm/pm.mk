@@ -2,8 +2,9 @@
 PM_BUILD := $(BUILD)/pm
 PM_RTL := $(shell cat rtl/pm/cgf_pm.f)
 PM_TB := dv/checkers/cgf_pm_chk.sv dv/unit/pm/tb_pm.sv
+# -O1 builds in about two thirds of the CPU time of -O2, and the runs take a few seconds more
 PM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-	--x-assign unique --x-initial unique --top-module tb_pm -MAKEFLAGS OPT_FAST=-O2
+	--x-assign unique --x-initial unique --top-module tb_pm -MAKEFLAGS OPT_FAST=-O1
 PM_SEEDS := 1 2 3
 
 # Buffer RS records to monitor row events

@@ -17,7 +17,7 @@ $(RS_BUILD)/Vtb_rs: $(shell sed -n 's/^rtl/rtl/p' $(RS_RTL_F)) rtl/rs/cgf_rs_fun
 	@mkdir -p $(RS_BUILD)
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Idv/model \
 	  -f $(RS_RTL_F) $(RS_TB) $(CURDIR)/$(MODEL_DPI_LIB) --top-module tb_rs \
-	  -CFLAGS "-I$(CURDIR)/dv/model" $(VERILATOR_UNIT_OPT) $(VERILATOR_UNROLL) --Mdir $(RS_BUILD) -o Vtb_rs
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(VERILATOR_UNIT_RUN_OPT) $(VERILATOR_UNROLL) --Mdir $(RS_BUILD) -o Vtb_rs
 
 # Random initial state for every register, so nothing can rely on initial values
 test-rs: $(RS_BUILD)/Vtb_rs

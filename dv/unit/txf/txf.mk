@@ -15,7 +15,7 @@ $(BUILD)/txf/Vtb_cgf_txf: $(TXF_TB_RTL) $(TXF_TB) $(MODEL_DPI_LIB) dv/unit/enc/c
 	@mkdir -p $(BUILD)/txf
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Irtl/include -Irtl/enc -Idv/model \
 	  --top-module tb_cgf_txf -Mdir $(BUILD)/txf -o Vtb_cgf_txf \
-	  -CFLAGS "-I$(CURDIR)/dv/unit/enc -I$(CURDIR)/dv/model" $(VERILATOR_UNIT_OPT) \
+	  -CFLAGS "-I$(CURDIR)/dv/unit/enc -I$(CURDIR)/dv/model" $(VERILATOR_UNIT_RUN_OPT) \
 	  $(TXF_TB_RTL) $(TXF_TB) $(CURDIR)/$(MODEL_DPI_LIB) \
 	  > $(BUILD)/txf/build.log 2>&1 || (tail -40 $(BUILD)/txf/build.log; exit 1)
 
