@@ -1089,7 +1089,7 @@ Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run p
      - 53
      - 55
 
-The unit and model figure is what is left of the run's total once the other targets and the package installs (about 20 CPU s) are taken off, because the recipes of the mutant copies run the same commands. The figures further down, target by target, were taken before the last cuts, on a loaded machine.
+The unit and model figure is what is left of the run's total once the other targets and the package installs (about 20 CPU s) are taken off, because the recipes of the mutant copies run the same commands. The figures further down, target by target, were taken before the last cuts, on a loaded machine. The unit build levels of "Optimization levels of the unit builds" came after this run. In working-tree runs they took 190 CPU seconds off ``test-enc``, ``test-txf``, ``test-rs``, ``test-buf`` and ``test-pm`` together, and ``.ci/run`` has not been timed again since.
 
 The targets outside the two top testbenches were then cut without dropping a check. The table gives the CPU time (user plus system) of each make target before and after, each run from an empty build folder and an empty compiler cache, one target after the other in the order of the table, so that a target finds the Verilator run-time objects of the targets above it in the cache as it would in CI. The machine was shared (load about 18 on 8 cores), and under that load the figures spread by about 20%. Where no "before" run of that kind exists, the note says where the figure comes from.
 
@@ -1338,6 +1338,92 @@ Wide operations left unexpanded (``-fno-expand``) cut the C++ further, but made 
      - 20.1
      - 22.0
 
-The "before" builds are those of a cold ``make -j4 ci`` on the tree before the change, and the "after" builds are ``build/top/obj/Vtb_cgf_term`` and ``build/regen/obj/Vtb_cgf_regen`` made on their own, each with ``-j 2`` and no compiler cache. The wall times follow the machine's load more than the build. Each build is still above the aim of about 5 CPU minutes, and ``--unroll-count 4`` (a quarter less fast-path C++ than 8) has not been built or run. The rolled loops cost run time. The CPU time of the 45 terminal runs (``make test-top test-top-lof``) went from 1,909 to 2,192 seconds, 15% more, and that of the 14 regenerator runs (``make test-regen``) from 771 to 832 seconds, 8% more. The short terminal runs lost the most (20 to 40%), so the builds and runs of the two testbenches together still take about 1,390 CPU seconds less than before. Every log of these runs is the same as before the change, apart from Verilator's own speed lines, and the same tests pass and fail. A profile of ``clean-spread`` (``perf record``) shows why. A third of its time now goes to one function holding the accumulator step of ``cgf_itr_flip``, whose inner loops over the 16 lanes of a group stay rolled at a count of 8. A ``verilator unroll_full`` pragma on those two loops in the RTL would write them out again, which in a verilation alone took the fast-path C++ of the regenerator build from 35.5 to 45.5 MB. It was neither built nor run, and the RTL is unchanged.
+The "before" builds are those of a cold ``make -j4 ci`` on the tree before the change, and the "after" builds are ``build/top/obj/Vtb_cgf_term`` and ``build/regen/obj/Vtb_cgf_regen`` made on their own, each with ``-j 2`` and no compiler cache. The wall times follow the machine's load more than the build. Each build is still above the aim of about 5 CPU minutes, and ``--unroll-count 4`` (a quarter less fast-path C++ than 8) has not been built or run. The rolled loops cost run time. The CPU time of the 45 terminal runs (``make test-top test-top-lof``) went from 1,909 to 2,192 seconds, 15% more, and that of the 14 regenerator runs (``make test-regen``) from 771 to 832 seconds, 8% more. The short terminal runs lost the most (20 to 40%), so the builds and runs of the two testbenches together still take about 1,390 CPU seconds less than before. Every log of these runs is the same as before the change, apart from Verilator's own speed lines, and the same tests pass and fail. A profile of ``clean-spread`` (``perf record``) shows why. A third of its time now goes to one function holding the accumulator step of ``cgf_itr_flip``, whose inner loops over the 16 lanes of a group stay rolled at a count of 8. A ``verilator unroll_full`` pragma on those two loops in the RTL would write them out again, which in a verilation alone took the fast-path C++ of the regenerator build from 35.5 to 45.5 MB. Pragmas on other loops of the accumulator step were later built and run (see "Loop pragmas in the full-size builds"), and the RTL is unchanged.
 
 One build for both testbenches would not save much with Verilator 5. Its scheduled code is emitted once per instance, even for a module that keeps its own class (the 16 ``cgf_bch_solver`` lanes each have their own functions), so a wrapper holding both testbenches would still compile the core twice. It would share only the run-time library and the header parse, about 25 CPU seconds. The two cores also differ in ``CGF_LOF_FRAMES``. Hierarchical verilation of ``cgf_core`` would compile it once, but ``tb_cgf_term`` reads 79 signals inside ``dut.u_core`` by hierarchical reference, which a hierarchical block does not allow.
+
+Loop pragmas in the full-size builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``perf`` profile of ``clean-spread`` on the terminal build puts 37% of the run in the accumulator step of ``cgf_itr_flip``, 15% in the syndrome steps of the RS decoder (``cgf_rs_step``) and about 13% in the flip and bitmap logic of ``cgf_buf``. The accumulator step has four loops per group of 16 entries: the gather of the 30 accumulator bits of each entry into the XOR signals, the 16 lanes, the 135 XOR steps and the scatter back. Only the 16-lane and 135-step loops are cheap to write out.
+
+We first tried the pragmas on small testbenches of one module each, driven with random inputs and compiled as the top builds are (``--unroll-count 8``, -O2). The figures are CPU seconds of the run and megabytes of fast-path C++.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench and pragmas
+     - Run (s)
+     - Fast-path C++ (MB)
+   * - ``cgf_itr_flip`` (20,000 cycles), as in the tree
+     - 8.5
+     - 2.0
+   * - ``unroll_full`` on the lane and XOR-step loops
+     - 5.1
+     - 3.7
+   * - the same, and on the inner loops of the gather and scatter
+     - 4.3
+     - 12.7
+   * - ``unroll_full`` instead of ``unroll_disable`` on the gather and scatter, and on the lane and XOR-step loops
+     - 4.8
+     - 12.9
+   * - one syndrome and one encoder ``cgf_rs_step`` (100,000 cycles), as in the tree
+     - 12.3
+     - 2.3
+   * - ``unroll_full`` on the syndrome loop
+     - 7.9
+     - 5.3
+   * - the same, and on the encoder's inner loop
+     - 2.8
+     - 7.9
+
+The terminal testbench was then built with ``unroll_full`` on the lane and XOR-step loops of ``cgf_itr_flip`` and on the syndrome loop of ``cgf_rs_step``. Its fast-path C++ grew from 38.8 to 49.6 MB and its build from 431 to 590 CPU seconds (empty compiler cache, ``-j 2``). Run side by side with the build of the tree, ``clean-spread`` took 16.6 against 17.2 CPU seconds and ``rs-ber`` 29.5 against 31.4, and both passed. In the profile of that build the accumulator step still takes 37% of ``clean-spread``, nearly all of it in the gather and scatter, whose bit-by-bit loops stay rolled. The gain of about 5% on the runs is less than the build adds, so the pragmas were not kept. Writing out the gather and scatter as well would add about 9 MB per ``cgf_itr_flip`` instance for at most 15% of that module's run time, and it was not built at full size.
+
+The builds and runs of this section were made in a working tree of this repository on the shared 8-core machine at a load of 16 to 24, where ``make test-top test-top-lof`` on the build of the tree took 2,052 CPU seconds for its 45 runs.
+
+Optimization levels of the unit builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most unit testbenches compile their fast path at -O0 (``VERILATOR_UNIT_OPT``) because their runs take seconds. Timed recipe by recipe, three of them spent more CPU time in the run than -O1 adds to the compile, and two builds at -O2 ran no faster than at -O1. ``test-enc``, ``test-txf`` and ``test-rs`` now compile at -O1 through ``VERILATOR_UNIT_RUN_OPT`` in the Makefile, and the ``test-buf`` and ``test-pm`` builds at -O1 instead of -O2. The table gives each target's CPU time (user plus system) from ``make`` in a working tree of this repository, before and after, with the Verilator run-time objects already in the compiler cache as in CI. The runs column includes the reduced-build elaboration of ``test-buf``. Every test passed with the same result lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Level before and after
+     - Build CPU s before
+     - Build CPU s after
+     - Runs CPU s before
+     - Runs CPU s after
+   * - ``test-enc``
+     - -O0, -O1
+     - 29.5
+     - 22.0
+     - 13.8
+     - 1.9
+   * - ``test-txf``
+     - -O0, -O1
+     - 31.4
+     - 22.1
+     - 25.0
+     - 2.1
+   * - ``test-rs``
+     - -O0, -O1
+     - 56.3
+     - 87.5
+     - 74.2
+     - 4.8
+   * - ``test-buf``
+     - -O2, -O1
+     - 167.3
+     - 93.4
+     - 10.3
+     - 10.4
+   * - ``test-pm``
+     - -O2, -O1
+     - 95.4
+     - 59.4
+     - 34.8
+     - 44.0
+
+The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on 8 cores) moves a build by up to about 20%, so each level was also compared side by side in a second tree with an empty compiler cache: ``test-rs`` 118 against 148 CPU seconds, ``test-enc`` 53 against 60, ``test-txf`` 31 against 48, ``test-pm`` 124 against 159. The -O0 build of ``test-buf`` was also tried there, and its slower runs made it 156 CPU seconds against 118 at -O1. The other unit targets were left at their levels, because their runs are short next to their builds (``test-itr`` and ``test-rvt`` compile at -O1, whose runs at -O0 were found too slow earlier).

@@ -20,11 +20,12 @@ fi
 
 # Testbench binaries and model libraries of this tree's own build, copied with their times. The
 # sources are copied with theirs too, so make in a copy rebuilds only what the mutated file
-# reaches, and a copy of a tree that has not been built yet builds everything.
+# reaches, and a copy of a tree that has not been built yet builds everything. The copies
+# themselves are left out, also when MUTANT_OUT puts them elsewhere below build/.
 seed_build() {
   [ -d build ] || return 0
-  (cd build && find . \( -path ./mutants -o -path ./ccache -o -path ./venv -o -path ./top \
-      -o -path ./regen -o -path ./cov -o -path ./coverage \) -prune \
+  (cd build && find . \( -path ./mutants -o -path "./${out#build/}" -o -path ./ccache -o -path ./venv \
+      -o -path ./top -o -path ./regen -o -path ./cov -o -path ./coverage \) -prune \
       -o -type f \( -perm -u+x -o -name '*.so' -o -path './model/*.a' -o -path './model/dpi_lib/*.o' \) -print0 |
     xargs -0 -r cp -p --parents -t "$1")
 }
