@@ -1089,7 +1089,7 @@ Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run p
      - 53
      - 55
 
-The unit and model figure is what is left of the run's total once the other targets and the package installs (about 20 CPU s) are taken off, because the recipes of the mutant copies run the same commands. The figures further down, target by target, were taken before the last cuts, on a loaded machine. The unit build levels of "Optimization levels of the unit builds" came after this run. In working-tree runs they took 190 CPU seconds off ``test-enc``, ``test-txf``, ``test-rs``, ``test-buf`` and ``test-pm`` together, and ``.ci/run`` has not been timed again since.
+The unit and model figure is what is left of the run's total once the other targets and the package installs (about 20 CPU s) are taken off, because the recipes of the mutant copies run the same commands. The figures further down, target by target, were taken before the last cuts, on a loaded machine. The unit build levels of "Optimization levels of the unit builds" came after this run. In working-tree runs they took 190 CPU seconds off ``test-enc``, ``test-txf``, ``test-rs``, ``test-buf`` and ``test-pm`` together and 62 off the mutants of those units, and ``.ci/run`` has not been timed again since.
 
 The targets outside the two top testbenches were then cut without dropping a check. The table gives the CPU time (user plus system) of each make target before and after, each run from an empty build folder and an empty compiler cache, one target after the other in the order of the table, so that a target finds the Verilator run-time objects of the targets above it in the cache as it would in CI. The machine was shared (load about 18 on 8 cores), and under that load the figures spread by about 20%. Where no "before" run of that kind exists, the note says where the figure comes from.
 
@@ -1202,7 +1202,7 @@ The cuts are these:
 - ``test-enc`` and ``test-txf`` build their testbenches as file targets, so make rebuilds them only when a source changes.
 - ``scripts/mutants_run.sh`` copies the sources and the built unit testbenches with their file times, so make in a mutant copy rebuilds only the testbenches that include the mutated file, and ccache serves the objects that the one-line change leaves alone. The copy runs its test with ``UNIT_PLUSARGS=+first_fail``, and every unit testbench then stops with ``FAIL`` at its first failed check. The kill rule is unchanged, and a normal ``make test`` passes no plusarg and keeps its full report. In the ``make mutants`` run of the table, ccache served 476 of the 515 compiles of the copies (92%). The 39 misses, about one a mutant, are the generated files whose text the mutated line changes. Verilator writes the other files of the build the same as for the tree. The reduced ``test-itr``, ``test-rvt`` and ``test-buf`` runs come before their full builds, so a mutant that the reduced test kills skips the full build.
 
-An -O1 build of the encoder test was measured and not made. Its run dropped from 12.4 to 1.7 CPU s, but its fast-path objects took 21.5 instead of 15.7 CPU s of user time to compile, so it would save about 5 s.
+An -O1 build of the encoder test was measured and not made at first. Its run dropped from 12.4 to 1.7 CPU s, but its fast-path objects took 21.5 instead of 15.7 CPU s of user time to compile, so it would save about 5 s. It was made later with the transmit framer and RS tests (see "Optimization levels of the unit builds").
 
 ``.ci/run`` spent about 20 CPU s on package installs on this machine (``apt-get update`` 1 s, installing ccache 3 s, with the other packages present, the virtual environment 6 s and the three Python packages 11 s), so they are kept.
 
@@ -1384,7 +1384,7 @@ The builds and runs of this section were made in a working tree of this reposito
 Optimization levels of the unit builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Most unit testbenches compile their fast path at -O0 (``VERILATOR_UNIT_OPT``) because their runs take seconds. Timed recipe by recipe, three of them spent more CPU time in the run than -O1 adds to the compile, and two builds at -O2 ran no faster than at -O1. ``test-enc``, ``test-txf`` and ``test-rs`` now compile at -O1 through ``VERILATOR_UNIT_RUN_OPT`` in the Makefile, and the ``test-buf`` and ``test-pm`` builds at -O1 instead of -O2. The table gives each target's CPU time (user plus system) from ``make`` in a working tree of this repository, before and after, with the Verilator run-time objects already in the compiler cache as in CI. The runs column includes the reduced-build elaboration of ``test-buf``. Every test passed with the same result lines.
+Most unit testbenches compile their fast path at -O0 (``VERILATOR_UNIT_OPT``) because their runs take seconds. Timed recipe by recipe, three of them spent more CPU time in the run than -O1 adds to the compile, and the two builds at -O2 cost more compile time than they saved in their runs. ``test-enc``, ``test-txf`` and ``test-rs`` now compile at -O1 through ``VERILATOR_UNIT_RUN_OPT`` in the Makefile, and the ``test-buf`` and ``test-pm`` builds at -O1 instead of -O2. The table gives each target's CPU time (user plus system) from ``make`` in a working tree of this repository, before and after, with the Verilator run-time objects already in the compiler cache as in CI. The runs column includes the reduced-build elaboration of ``test-buf``. Every test passed with the same result lines.
 
 .. list-table::
    :header-rows: 1
@@ -1426,4 +1426,4 @@ Most unit testbenches compile their fast path at -O0 (``VERILATOR_UNIT_OPT``) be
      - 34.8
      - 44.0
 
-The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on 8 cores) moves a build by up to about 20%, so each level was also compared side by side in a second tree with an empty compiler cache: ``test-rs`` 118 against 148 CPU seconds, ``test-enc`` 53 against 60, ``test-txf`` 31 against 48, ``test-pm`` 124 against 159. The -O0 build of ``test-buf`` was also tried there, and its slower runs made it 156 CPU seconds against 118 at -O1. The other unit targets were left at their levels, because their runs are short next to their builds (``test-itr`` and ``test-rvt`` compile at -O1, whose runs at -O0 were found too slow earlier).
+The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on 8 cores) moves a build by up to about 20%, so each level was also compared side by side in a second tree with an empty compiler cache: ``test-rs`` 118 against 148 CPU seconds, ``test-enc`` 53 against 60, ``test-txf`` 31 against 48, ``test-pm`` 124 against 159. The -O0 build of ``test-buf`` was also tried there, and its slower runs made it 156 CPU seconds against 118 at -O1. The 14 mutants of these units and of ``cgf_scr_key`` (``scripts/mutants_run.sh enc txf rs buf pm scr`` with ``MUTANT_JOBS=3``, seeded from each tree's own unit builds) took 197 CPU seconds against 259, and all 14 were killed in both. The other unit targets were left at their levels, because their runs are short next to their builds (``test-itr`` and ``test-rvt`` compile at -O1, whose runs at -O0 were found too slow earlier).
