@@ -1426,4 +1426,4 @@ Most unit testbenches compile their fast path at -O0 (``VERILATOR_UNIT_OPT``) be
      - 34.8
      - 44.0
 
-The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on 8 cores) moves a build by up to about 20%, so each level was also compared side by side in a second tree with an empty compiler cache: ``test-rs`` 118 against 148 CPU seconds, ``test-enc`` 53 against 60, ``test-txf`` 31 against 48, ``test-pm`` 124 against 159. The -O0 build of ``test-buf`` was also tried there, and its slower runs made it 156 CPU seconds against 118 at -O1. The 14 mutants of these units and of ``cgf_scr_key`` (``scripts/mutants_run.sh enc txf rs buf pm scr`` with ``MUTANT_JOBS=3``, seeded from each tree's own unit builds) took 197 CPU seconds against 259, and all 14 were killed in both. The other unit targets were left at their levels, because their runs are short next to their builds (``test-itr`` and ``test-rvt`` compile at -O1, whose runs at -O0 were found too slow earlier).
+The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on 8 cores) moves a build by up to about 20%, so each level was also compared side by side in a second tree with an empty compiler cache: ``test-rs`` 118 against 148 CPU seconds, ``test-enc`` 53 against 60, ``test-txf`` 31 against 48, ``test-pm`` 124 against 159. The -O0 build of ``test-buf`` was also tried there, and its slower runs made it 156 CPU seconds against 118 at -O1. The 14 mutants of these units and of ``cgf_scr_key`` (``scripts/mutants_run.sh enc txf rs buf pm scr`` with ``MUTANT_JOBS=3``, seeded from each tree's own unit builds) took 197 CPU seconds against 259, and all 14 were killed in both. -O1 was also tried on ``test-bch`` (82 against 79 CPU seconds for its two builds and runs) and on the reduced ``test-itr`` build (86 against 55) and not kept. The other unit targets were left at their levels, because their runs are short next to their builds (``test-itr`` and ``test-rvt`` compile at -O1, whose runs at -O0 were found too slow earlier).
