@@ -12,19 +12,23 @@ LINT_TARGETS :=
 FORMAL_TARGETS :=
 VLT_WAIVERS := rtl/lint_waivers.vlt
 
-# With COVERAGE=1 every simulation build collects line, branch and cover point coverage, and every
-# test run writes its own file to COV_DIR and adds it to COV_FILES. make coverage sets it for a build
-# of its own below $(BUILD)/cov, so the CI builds stay uninstrumented.
-COVERAGE ?= 0
+# Coverage is taken from the test builds themselves. Each build instruments only the RTL it is
+# responsible for (dv/coverage/*.vlt turn off the rest), every test run writes its own file to
+# COV_DIR and adds it to COV_FILES, and make coverage merges them. COVERAGE=0 gives plain builds.
+# The mutant copies keep the default, so that ccache serves them the objects of the CI builds.
+COVERAGE ?= 1
 COV_DIR ?= $(BUILD)/coverage
 COV_FILES =
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_VLT_ALL := dv/coverage/testbench.vlt
+COV_VLT =
+COV_CHECK =
 ifeq ($(COVERAGE),1)
-COV_VFLAGS := --coverage-line --coverage-user
-COV_CHECKERS := $(wildcard dv/checkers/cgf_cov_*.sv)
+COV_VFLAGS = --coverage-line --coverage-user $(COV_VLT_ALL) $(COV_VLT) $(COV_CHECK)
+COV_CHECKERS := $(filter-out %/cgf_cov_gearbox.sv,$(wildcard dv/checkers/cgf_cov_*.sv))
 cov_run = +verilator+coverage+file+$(shell mkdir -p $(COV_DIR))$(COV_DIR)/$(1).dat
 else
-COV_VFLAGS :=
+COV_VFLAGS =
 COV_CHECKERS :=
 cov_run =
 endif
@@ -55,7 +59,7 @@ UNIT_PLUSARGS ?=
 all: ci
 
 # Mutants start once the tests have passed, so that their copies find the unit builds in the cache
-ci: lint test elab formal
+ci: lint coverage elab formal
 	@$(MAKE) --no-print-directory mutants
 
 # Units whose share of the mutant table runs in CI
@@ -140,13 +144,44 @@ mutants:
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) test targets passed"
 
-# Merged coverage of the test runs, per unit and for the whole design, and the cover points
-COV_BUILD := $(BUILD)/cov
+# Builds that instrument less than all of their RTL, unit builds with the cover points of their
+# unit, and every instrumented build
+ifeq ($(COVERAGE),1)
+$(TOP_BIN) $(REGEN_BIN): COV_VLT = dv/coverage/top.vlt
+$(BUILD)/txf/Vtb_cgf_txf: COV_VLT = dv/coverage/txf.vlt
+$(RVT_BUILD)/tb_rvt: COV_VLT = dv/coverage/rvt.vlt
+$(TOP_BIN) $(REGEN_BIN): dv/coverage/top.vlt
+$(BUILD)/txf/Vtb_cgf_txf: dv/coverage/txf.vlt
+$(RVT_BUILD)/tb_rvt: dv/coverage/rvt.vlt
 
-coverage:
-	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) COV_DIR=$(COV_BUILD)/coverage
-	$(PYTHON) scripts/coverage_report.py --merged $(COV_BUILD)/coverage/merged.dat \
-	  --exclusions $(COV_EXCLUSIONS) $(sort $(subst $(COV_DIR)/,$(COV_BUILD)/coverage/,$(COV_FILES)))
+$(TOP_BIN): COV_CHECK = dv/checkers/cgf_cov_gearbox.sv
+$(BCH_OUT)/small/Vtb_bch $(BCH_OUT)/full/Vtb_bch: COV_CHECK = dv/checkers/cgf_cov_bch.sv
+$(ITR_OUT)/tb_itr: COV_CHECK = dv/checkers/cgf_cov_itr.sv
+$(RVT_BUILD)/tb_rvt $(RVT_BUILD)/small/tb_rvt_small: COV_CHECK = dv/checkers/cgf_cov_rvt.sv
+$(BUILD)/rxa/Vtb_cgf_rxa: COV_CHECK = dv/checkers/cgf_cov_rxa.sv
+$(BUILD)/txf/Vtb_cgf_txf: COV_CHECK = dv/checkers/cgf_cov_txf.sv
+$(TOP_BIN): dv/checkers/cgf_cov_gearbox.sv
+$(BCH_OUT)/small/Vtb_bch $(BCH_OUT)/full/Vtb_bch: dv/checkers/cgf_cov_bch.sv
+$(ITR_OUT)/tb_itr: dv/checkers/cgf_cov_itr.sv
+$(RVT_BUILD)/tb_rvt $(RVT_BUILD)/small/tb_rvt_small: dv/checkers/cgf_cov_rvt.sv
+$(BUILD)/rxa/Vtb_cgf_rxa: dv/checkers/cgf_cov_rxa.sv
+$(BUILD)/txf/Vtb_cgf_txf: dv/checkers/cgf_cov_txf.sv
+
+COV_BINS := $(TOP_BIN) $(REGEN_BIN) $(SYN_BUILD)/Vtb_cgf_syn $(ITR_OUT)/tb_itr $(ITR_SMALL_OUT)/tb_itr \
+	$(RVT_BUILD)/tb_rvt $(RVT_BUILD)/small/tb_rvt_small $(RS_BUILD)/Vtb_rs $(BCH_OUT)/small/Vtb_bch \
+	$(BCH_OUT)/full/Vtb_bch $(BUF_BUILD)/tb_buf $(BUF_BUILD)/small/tb_buf $(BUILD)/enc/Vtb_cgf_enc \
+	$(BUILD)/txf/Vtb_cgf_txf $(BUILD)/rxa/Vtb_cgf_rxa $(BUILD)/csr/Vtb_cgf_csr \
+	$(BUILD)/csr_loop/Vtb_cgf_csr_loop $(BUILD)/mode/Vtb_mode $(PM_BUILD)/tb_pm $(PM_BUILD)/tb_pm_rs
+$(COV_BINS): $(COV_VLT_ALL)
+endif
+
+# Merged coverage of the test runs, per unit and for the whole design, and the cover points. The
+# uncovered lines and branches of every unit go to COV_GAPS.
+COV_GAPS := $(BUILD)/cov_gaps.txt
+
+coverage: test
+	$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --gaps $(COV_GAPS) $(sort $(COV_FILES))
 
 # SymbiYosys proofs at the reduced size, one target each (dv/formal)
 formal: $(FORMAL_TARGETS)

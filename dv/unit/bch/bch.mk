@@ -9,7 +9,7 @@ BCH_DIR := dv/unit/bch
 BCH_OUT := $(BUILD)/bch
 BCH_RTL := $(shell cat rtl/bch/cgf_bch.f)
 BCH_TB := dv/checkers/cgf_bch_chk.sv $(BCH_DIR)/tb_bch.sv $(BCH_DIR)/bch_ref.c
-BCH_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Irtl/include \
+BCH_VFLAGS = --binary $(COV_VFLAGS) --timing --assert -j 2 -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_bch $(VERILATOR_UNIT_OPT)
 
 .PHONY: test-bch test-bch-small test-bch-full test-bch-xprop lint-bch

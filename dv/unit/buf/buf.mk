@@ -2,7 +2,7 @@
 BUF_BUILD := $(BUILD)/buf
 BUF_RTL := $(shell cat rtl/buf/cgf_buf.f)
 BUF_TB := dv/checkers/cgf_buf_chk.sv dv/unit/buf/tb_buf.sv
-BUF_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+BUF_VFLAGS = --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_buf -MAKEFLAGS OPT_FAST=-O2
 
 # Seed, gearbox placement and scenario of each run

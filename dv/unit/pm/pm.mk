@@ -2,7 +2,7 @@
 PM_BUILD := $(BUILD)/pm
 PM_RTL := $(shell cat rtl/pm/cgf_pm.f)
 PM_TB := dv/checkers/cgf_pm_chk.sv dv/unit/pm/tb_pm.sv
-PM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+PM_VFLAGS = --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
 	--x-assign unique --x-initial unique --top-module tb_pm -MAKEFLAGS OPT_FAST=-O2
 PM_SEEDS := 1 2 3
 

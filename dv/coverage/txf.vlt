@@ -1,0 +1,4 @@
+`verilator_config
+
+// Encoder, collected in test-enc
+coverage_off -file "*rtl/enc/*"
