@@ -176,12 +176,14 @@ $(COV_BINS): $(COV_VLT_ALL)
 endif
 
 # Merged coverage of the test runs, per unit and for the whole design, and the cover points. The
-# uncovered lines and branches of every unit go to COV_GAPS.
+# uncovered lines and branches of every unit go to COV_GAPS. With COV_FIGURES=advisory a figure
+# below 90% is printed as FAIL but does not fail the target, and every other check still does.
 COV_GAPS := $(BUILD)/cov_gaps.txt
+COV_FIGURES ?= required
 
 coverage: test
 	$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --gaps $(COV_GAPS) $(sort $(COV_FILES))
+	  --gaps $(COV_GAPS) $(if $(filter advisory,$(COV_FIGURES)),--figures-advisory) $(sort $(COV_FILES))
 
 # SymbiYosys proofs at the reduced size, one target each (dv/formal)
 formal: $(FORMAL_TARGETS)

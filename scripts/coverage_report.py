@@ -41,12 +41,14 @@ def read_exclusions(path):
     return source, cover
 
 
-def shipped_units():
+def shipped_units(flists=("rtl/cgf_term.f", "rtl/cgf_regen.f")):
     units = set()
-    for flist in ("rtl/cgf_term.f", "rtl/cgf_regen.f"):
+    for flist in flists:
         for text in open(flist):
             text = text.strip()
-            if text.startswith("rtl/") and text.endswith(".v"):
+            if text.startswith("-f "):
+                units |= shipped_units([text[3:].strip()])
+            elif text.startswith("rtl/") and text.endswith(".v"):
                 units.add(unit_of(text))
     return units
 
@@ -88,7 +90,16 @@ def read_points(path, errors):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    return 100.0 * hit / total if total else None
+
+
+def below(figure):
+    return figure is not None and figure < MINIMUM
+
+
+def shown(hit, total):
+    figure = percent(hit, total)
+    return "%6d/%6d %5.1f%%" % (hit, total, figure) if total else "%20s" % "no points"
 
 
 def main():
@@ -188,22 +199,17 @@ def main():
     for unit in sorted(per_unit):
         lines_total, lines_hit, branch_total, branch_hit = per_unit[unit]
         total = [a + b for a, b in zip(total, per_unit[unit])]
-        line_figure = percent(lines_hit, lines_total)
-        branch_figure = percent(branch_hit, branch_total)
         note = ""
-        if line_figure < MINIMUM or branch_figure < MINIMUM:
+        if below(percent(lines_hit, lines_total)) or below(percent(branch_hit, branch_total)):
             note = "  FAIL below 90%"
             if unit in shipped:
-                low.append("%s %.1f%% lines, %.1f%% branches" % (unit, line_figure, branch_figure))
-        print("%-8s %6d/%6d %5.1f%% %6d/%6d %5.1f%%%s" % (
-            unit, lines_hit, lines_total, line_figure, branch_hit, branch_total, branch_figure, note))
-    line_whole = percent(total[1], total[0])
-    branch_whole = percent(total[3], total[2])
-    note = "  FAIL below 90%" if line_whole < MINIMUM or branch_whole < MINIMUM else ""
-    print("%-8s %6d/%6d %5.1f%% %6d/%6d %5.1f%%%s" % (
-        "design", total[1], total[0], line_whole, total[3], total[2], branch_whole, note))
-    if note:
-        low.append("design %.1f%% lines, %.1f%% branches" % (line_whole, branch_whole))
+                low.append(unit)
+        print("%-8s %s %s%s" % (unit, shown(lines_hit, lines_total), shown(branch_hit, branch_total), note))
+    note = ""
+    if below(percent(total[1], total[0])) or below(percent(total[3], total[2])):
+        note = "  FAIL below 90%"
+        low.append("design")
+    print("%-8s %s %s%s" % ("design", shown(total[1], total[0]), shown(total[3], total[2]), note))
     for unit in sorted(shipped - set(per_unit)):
         errors.append("unit %s produced no data" % unit)
 
@@ -254,7 +260,7 @@ def main():
                     out.write("  branch  %s:%d:%s %s\n" % (path, line, column, what))
 
     if low:
-        message = "below 90%%: %s" % "; ".join(low)
+        message = "below 90%%: %s" % ", ".join(low)
         if args.figures_advisory:
             print("coverage: FAIL figures %s (advisory, does not fail the target)" % message)
         else:

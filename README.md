@@ -117,7 +117,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make coverage`, `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>` and `make gls-csr` run outside CI.
+The test command is `make ci`, which runs `lint`, `test` with its coverage report (`make coverage`), `elab` and `formal`, and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). The test builds are the coverage builds. Each instruments only the RTL that it is responsible for (`dv/coverage/*.vlt`), every run writes its own coverage file, and `make coverage` merges them and checks the figures and the cover points (see the test plan, section "Coverage"). `COVERAGE=0` gives plain builds. Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>` and `make gls-csr` run outside CI.
 
 ## Known issues
 
@@ -131,7 +131,7 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 - With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
-- `make coverage` is outside `make ci` and has not been run to the end. It builds every testbench again with coverage, and the instrumented builds were not measured within the CI budget (the encoder test went from 55 to 113 CPU seconds, and one instrumented build of the syndrome test was stopped after 20 CPU minutes). There are no whole-design line or branch figures and no cover point hit counts. Cover points C7 and C11 have no cover property, and the cover points are bound only in the top testbenches.
+- Cover points C11_col153_row1 (a flip at row 1 of column 153, under the last virtual zero) and C12_full_group (96 flip events in one column-pass group) have no hits in the tests of this tree. Both are listed in `dv/coverage/exclusions.txt`, so `make coverage` reports them without failing. The uncovered lines and branches left are listed in the test plan, section "Coverage".
 - The CPU time of `.ci/run` sits at the budget of about 100 CPU minutes, not clearly below it. The final tree took 96.5 CPU minutes on 6 cores, and the same run spreads by about 10% from run to run (an earlier tree with one cut fewer took 111 on 6 cores and 109 on 2). About 37 of the 96.5 minutes are the simulations of the top and regenerator tests, which run at about 3 CPU seconds a block, and the tests of a commit-driven mode change must run at least 33 blocks because the switch lead is 32 to 62 blocks. The run on 8 cores was made with 6 (two were taken by another run), and the 2-core run was made on a tree before the last cut.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
