@@ -950,7 +950,7 @@ Each build instruments only the RTL it is responsible for. The Verilator control
    * - ``test-top``, ``test-regen``
      - ``rtl/top`` (``cgf_core``, both tops, ``cgf_regen_link``), ``cgf_rxa``, ``cgf_txf``, ``rtl/scr``, ``cgf_pm``, ``cgf_csr``, ``rtl/lib`` and the functions of ``rtl/include``
    * - ``test-syn``, ``test-itr``, ``test-bch``, ``test-rs``, ``test-buf``, ``test-enc``
-     - their own unit, with ``rtl/include`` and ``rtl/lib`` where they use them, full and reduced builds
+     - their own unit, with ``rtl/include`` and ``rtl/lib`` where they use them, in the full and the reduced build where a unit has both
    * - ``test-rvt``
      - ``cgf_rvt`` and ``rtl/lib`` (the full build also holds ``cgf_itr``, not instrumented)
    * - ``test-txf``
@@ -960,11 +960,11 @@ Each build instruments only the RTL it is responsible for. The Verilator control
 
 Verilator does not apply a file's ``coverage_off`` to every inclusion of a shared include file, so the top builds still carry the points of ``rtl/include``. The GF tables among them are excluded below, and the functions are reached in the unit builds.
 
-Verilator puts a line point on every block of statements, with the lines of its statements, and a branch point on each arm of an ``if``, a ``case`` and a ``?:``. A source line counts as covered when a block holding one of its statements ran, and a branch when its arm was taken. Instances of one module are merged, and so are the full and reduced builds. A continuous assignment without ``?:`` has no point. Points are grouped by the folder under ``rtl/``, so ``cgf_core`` and both tops form the group ``top`` and the shared functions and tables of ``rtl/include`` a group of their own.
+Verilator puts a line point on every block of statements, with the lines of its statements, and a branch point on each arm of an ``if``, a ``case`` and a ``?:``. A source line counts as covered when a block holding one of its statements ran, and a branch when its arm was taken. Instances of one module are merged, and so are the full and reduced builds. A continuous assignment without ``?:`` has no point, so the purely structural files (``cgf_core.v``, both tops, ``cgf_bch.v``, ``cgf_rs.v``, ``cgf_rxa.v`` and ``cgf_rxa_scr.v``) have none, and the ``top`` group holds only ``cgf_regen_link``. Points are grouped by the folder under ``rtl/``, so ``cgf_core`` and both tops form the group ``top`` and the shared functions and tables of ``rtl/include`` a group of their own.
 
 The report fails when a coverage file is missing, empty or holds no RTL point, when it cannot parse a line of a file, when a shipped unit has no points, when a line or branch figure of a shipped unit or of the whole design is below 90%, when a cover point has no hits and the exclusion list does not name it, or when an exclusion matches no point. It writes the uncovered lines and branches of every group to ``build/cov_gaps.txt``. ``COV_FIGURES=advisory`` prints a figure below 90% as FAIL without failing the target, and the other checks still fail it.
 
-The figures below are those of one ``make -j4 test`` of this tree with coverage, read by ``make coverage`` with the committed exclusions. Every test passed. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes, and the 90% check fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
+The figures below are those of one ``make -j4 test`` of this tree with coverage, read by ``make coverage`` with the committed exclusions. Every test passed. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
 
 .. list-table::
    :header-rows: 1
@@ -1133,9 +1133,81 @@ Every cover point of the table above has a cover property. The hits are summed o
 
 ``C11_col153_row1`` and ``C12_full_group`` have no hits. Both are named in the exclusion list with their reasons and are known issues (see the README).
 
-Exclusions are kept in ``dv/coverage/exclusions.txt``, one line range each with its reason. They cover the generated GF tables, whose functions show no hit in any build although the solver, the syndrome unit and the scheduler look them up at run time, the constant functions that are only called at elaboration to build a localparam or to decide a generate branch, one shared function that no module calls, and the two cover points above. No unit, file or line that the product runs is excluded. An exclusion that matches no point fails the report, so the list cannot go stale.
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one line range each with its reason. They cover the generated GF tables, whose functions show no hit in any build although the solver, the syndrome unit and the scheduler look them up at run time, the constant functions that are only called at elaboration to build a localparam or to decide a generate branch, one shared function that no module calls, and the two cover points above. Apart from the constant tables, no code that the product runs is excluded, and no whole unit or file. An exclusion that matches no point fails the report, so the list cannot go stale.
 
-COVCOST
+The cost was measured on this tree. Every testbench was built twice from an empty compiler cache (``CCACHE_DISABLE=1``), once as above and once with ``COVERAGE=0``, on the shared machine at a load average of 14 to 25 on 8 cores. Build CPU is user plus system time of the verilation and the compile. Under that load single figures spread by 15 to 20%, and the terminal build even came out faster with coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Plain CPU s
+     - Coverage CPU s
+   * - ``test-top`` (terminal)
+     - 455
+     - 424
+   * - ``test-regen``
+     - 433
+     - 455
+   * - ``test-bch`` full
+     - 41
+     - 146
+   * - ``test-bch`` reduced
+     - 34
+     - 45
+   * - ``test-buf`` full
+     - 126
+     - 166
+   * - ``test-buf`` reduced
+     - 51
+     - 78
+   * - ``test-itr`` full
+     - 137
+     - 190
+   * - ``test-itr`` reduced
+     - 54
+     - 64
+   * - ``test-rvt`` full
+     - 103
+     - 112
+   * - ``test-rvt`` reduced
+     - 40
+     - 49
+   * - ``test-syn``
+     - 64
+     - 98
+   * - ``test-rs``
+     - 71
+     - 88
+   * - ``test-enc``
+     - 40
+     - 66
+   * - ``test-txf``
+     - 40
+     - 40
+   * - ``test-rxa``
+     - 58
+     - 71
+   * - ``test-pm`` (both builds)
+     - 119
+     - 141
+   * - ``test-csr`` (both builds)
+     - 44
+     - 64
+   * - ``test-mode``
+     - 16
+     - 24
+   * - all builds
+     - 1,926
+     - 2,321
+
+Runs were compared side by side. Three top tests (``clean-spread``, ``ber-threshold``, ``pm-random``) and two regenerator tests (``conv-sf-sf``, ``jitter``) took 93.7 CPU s instrumented against 87.0 plain (+7.5%), and the runs of ``test-syn``, ``test-itr``, ``test-rvt``, ``test-buf``, ``test-csr``, ``test-mode``, ``test-pm``, ``test-rxa`` and ``test-enc`` took 193 against 155 (+38 s). The report takes 6 CPU s. Taken over the 2,300 CPU s of top and regenerator runs of the last CI run, coverage adds about 395 s of builds, 170 s of top runs, 40 s of unit runs and 6 s of report, about 10 CPU minutes in all. That is above the 8 minutes we aimed at, and the figures were taken under a load that inflates CPU time (``test-csr`` built in 29 CPU s here against 21 for its whole target in the last CI run).
+
+The split follows from these figures. A unit pays 15 to 65% more in its own build, the reduced builds included, while the top builds, which leave the large units out, cost the same within the spread. The top builds instrument only small units, so their runs lose 7.5%. An instrumented top build of the large units was not measured on this tree. On an older tree, one that instrumented everything was stopped after more than 1,900 CPU s (see "CI time").
+
+The ``cgf_bch`` full build pays most (+105 s). The solver looks up the GF(2^10) tables of ``rtl/include`` in every lane, and Verilator 5.052 does not apply a ``coverage_off`` to an include file that is read more than once, so the table entries are instrumented at every call. The reduced builds add no point of the full design (the figures above are the same without them) and cost 57 s, so leaving them uninstrumented is the next cut if the budget needs it.
+
+The mutant copies (``make mutants``) keep ``COVERAGE=1``, so that they build with the same flags as the CI builds and ccache serves them the objects that a one-line change leaves alone. A copy then pays for coverage only in the few files it recompiles and in its short run.
 
 Elaboration check
 -----------------
