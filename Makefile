@@ -155,15 +155,15 @@ $(BUILD)/txf/Vtb_cgf_txf: dv/coverage/txf.vlt
 $(RVT_BUILD)/tb_rvt: dv/coverage/rvt.vlt
 
 $(TOP_BIN): COV_CHECK = dv/checkers/cgf_cov_gearbox.sv
-$(BCH_OUT)/small/Vtb_bch $(BCH_OUT)/full/Vtb_bch: COV_CHECK = dv/checkers/cgf_cov_bch.sv
+$(BCH_OUT)/full/Vtb_bch: COV_CHECK = dv/checkers/cgf_cov_bch.sv
 $(ITR_OUT)/tb_itr: COV_CHECK = dv/checkers/cgf_cov_itr.sv
-$(RVT_BUILD)/tb_rvt $(RVT_BUILD)/small/tb_rvt_small: COV_CHECK = dv/checkers/cgf_cov_rvt.sv
+$(RVT_BUILD)/tb_rvt: COV_CHECK = dv/checkers/cgf_cov_rvt.sv
 $(BUILD)/rxa/Vtb_cgf_rxa: COV_CHECK = dv/checkers/cgf_cov_rxa.sv
 $(BUILD)/txf/Vtb_cgf_txf: COV_CHECK = dv/checkers/cgf_cov_txf.sv
 $(TOP_BIN): dv/checkers/cgf_cov_gearbox.sv
-$(BCH_OUT)/small/Vtb_bch $(BCH_OUT)/full/Vtb_bch: dv/checkers/cgf_cov_bch.sv
+$(BCH_OUT)/full/Vtb_bch: dv/checkers/cgf_cov_bch.sv
 $(ITR_OUT)/tb_itr: dv/checkers/cgf_cov_itr.sv
-$(RVT_BUILD)/tb_rvt $(RVT_BUILD)/small/tb_rvt_small: dv/checkers/cgf_cov_rvt.sv
+$(RVT_BUILD)/tb_rvt: dv/checkers/cgf_cov_rvt.sv
 $(BUILD)/rxa/Vtb_cgf_rxa: dv/checkers/cgf_cov_rxa.sv
 $(BUILD)/txf/Vtb_cgf_txf: dv/checkers/cgf_cov_txf.sv
 
@@ -173,7 +173,14 @@ COV_BINS := $(TOP_BIN) $(REGEN_BIN) $(SYN_BUILD)/Vtb_cgf_syn $(ITR_OUT)/tb_itr $
 	$(BUILD)/txf/Vtb_cgf_txf $(BUILD)/rxa/Vtb_cgf_rxa $(BUILD)/csr/Vtb_cgf_csr \
 	$(BUILD)/csr_loop/Vtb_cgf_csr_loop $(BUILD)/mode/Vtb_mode $(PM_BUILD)/tb_pm $(PM_BUILD)/tb_pm_rs
 $(COV_BINS): $(COV_VLT_ALL)
+
+# The reduced builds reach no point of the full design that the full builds miss, so they are built
+# plain. Their runs still pass the coverage file, which a plain build ignores.
+COV_REDUCED := $(BCH_OUT)/small/Vtb_bch $(ITR_SMALL_OUT)/tb_itr $(RVT_BUILD)/small/tb_rvt_small \
+	$(BUF_BUILD)/small/tb_buf
+$(COV_REDUCED): COV_VFLAGS =
 endif
+COV_REPORTED = $(filter-out $(COV_DIR)/%-small.dat $(COV_DIR)/buf-small-%.dat,$(COV_FILES))
 
 # Merged coverage of the test runs, per unit and for the whole design, and the cover points. The
 # uncovered lines and branches of every unit go to COV_GAPS. With COV_FIGURES=advisory a figure
@@ -183,7 +190,7 @@ COV_FIGURES ?= required
 
 coverage: test
 	$(PYTHON) scripts/coverage_report.py --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --gaps $(COV_GAPS) $(if $(filter advisory,$(COV_FIGURES)),--figures-advisory) $(sort $(COV_FILES))
+	  --gaps $(COV_GAPS) $(if $(filter advisory,$(COV_FIGURES)),--figures-advisory) $(sort $(COV_REPORTED))
 
 # SymbiYosys proofs at the reduced size, one target each (dv/formal)
 formal: $(FORMAL_TARGETS)

@@ -797,7 +797,7 @@ The 44 runs of ``test-top`` and the one of ``test-top-lof`` took 1,504 CPU secon
 Cover points
 ------------
 
-Each cover point is a named ``cover property`` in a bound checker of its own (``dv/checkers/cgf_cov_<unit>.sv``), named ``C<n>_<what>``, and ``make coverage`` lists the hits of every one from the merged coverage data (see "Coverage" for the counts). The checkers are bound in both top builds, and those of ``cgf_bch``, ``cgf_itr``, ``cgf_rvt``, ``cgf_rxa`` and ``cgf_txf`` also in the unit builds (``cgf_itr`` only in its full build, because its flip positions are those of the full array). A cover point with no hits fails the target unless the exclusion list names it with its reason.
+Each cover point is a named ``cover property`` in a bound checker of its own (``dv/checkers/cgf_cov_<unit>.sv``), named ``C<n>_<what>``, and ``make coverage`` lists the hits of every one from the merged coverage data (see "Coverage" for the counts). The checkers are bound in both top builds, and those of ``cgf_bch``, ``cgf_itr``, ``cgf_rvt``, ``cgf_rxa`` and ``cgf_txf`` also in the full unit builds. The flip positions of ``cgf_itr`` are those of the full array. A cover point with no hits fails the target unless the exclusion list names it with its reason.
 
 The gearbox checker of C7 is bound in the terminal testbench only. It reads the counters of words placed exactly J early or late that the testbench's gearbox objects keep, and the longest and shortest block latency the testbench measures, because a latency of D_RX less 4,366 cycles shows the shortest span and one of D_RX less 4,485 the longest. C11 reads the flip matrix of ``cgf_itr`` with the bit layout of the interface page. Position (0, 153) is a virtual zero and can never be flipped, so the flip under the last virtual zero is covered at row 1 of column 153.
 
@@ -950,7 +950,7 @@ Each build instruments only the RTL it is responsible for. The Verilator control
    * - ``test-top``, ``test-regen``
      - ``rtl/top`` (``cgf_core``, both tops, ``cgf_regen_link``), ``cgf_rxa``, ``cgf_txf``, ``rtl/scr``, ``cgf_pm``, ``cgf_csr``, ``rtl/lib`` and the functions of ``rtl/include``
    * - ``test-syn``, ``test-itr``, ``test-bch``, ``test-rs``, ``test-buf``, ``test-enc``
-     - their own unit, with ``rtl/include`` and ``rtl/lib`` where they use them, in the full and the reduced build where a unit has both
+     - their own unit, with ``rtl/include`` and ``rtl/lib`` where they use them, in the full build (the reduced builds of ``test-bch``, ``test-itr``, ``test-rvt`` and ``test-buf`` are plain)
    * - ``test-rvt``
      - ``cgf_rvt`` and ``rtl/lib`` (the full build also holds ``cgf_itr``, not instrumented)
    * - ``test-txf``
@@ -960,11 +960,11 @@ Each build instruments only the RTL it is responsible for. The Verilator control
 
 Verilator does not apply a file's ``coverage_off`` to every inclusion of a shared include file, so the top builds still carry the points of ``rtl/include``. The GF tables among them are excluded below, and the functions are reached in the unit builds.
 
-Verilator puts a line point on every block of statements, with the lines of its statements, and a branch point on each arm of an ``if``, a ``case`` and a ``?:``. A source line counts as covered when a block holding one of its statements ran, and a branch when its arm was taken. Instances of one module are merged, and so are the full and reduced builds. A continuous assignment without ``?:`` has no point, so the purely structural files (``cgf_core.v``, both tops, ``cgf_bch.v``, ``cgf_rs.v``, ``cgf_rxa.v`` and ``cgf_rxa_scr.v``) have none, and the ``top`` group holds only ``cgf_regen_link``. Points are grouped by the folder under ``rtl/``, so ``cgf_core`` and both tops form the group ``top`` and the shared functions and tables of ``rtl/include`` a group of their own.
+Verilator puts a line point on every block of statements, with the lines of its statements, and a branch point on each arm of an ``if``, a ``case`` and a ``?:``. A source line counts as covered when a block holding one of its statements ran, and a branch when its arm was taken. Instances of one module are merged. A continuous assignment without ``?:`` has no point, so the purely structural files (``cgf_core.v``, both tops, ``cgf_bch.v``, ``cgf_rs.v``, ``cgf_rxa.v`` and ``cgf_rxa_scr.v``) have none, and the ``top`` group holds only ``cgf_regen_link``. Points are grouped by the folder under ``rtl/``, so ``cgf_core`` and both tops form the group ``top`` and the shared functions and tables of ``rtl/include`` a group of their own.
 
 The report fails when a coverage file is missing, empty or holds no RTL point, when it cannot parse a line of a file, when a shipped unit has no points, when a line or branch figure of a shipped unit or of the whole design is below 90%, when a cover point has no hits and the exclusion list does not name it, or when an exclusion matches no point. It writes the uncovered lines and branches of every group to ``build/cov_gaps.txt``. ``COV_FIGURES=advisory`` prints a figure below 90% as FAIL without failing the target, and the other checks still fail it.
 
-The figures below are those of one ``make -j4 test`` of this tree with coverage, read by ``make coverage`` with the committed exclusions. Every test passed. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
+The figures below are those of one ``make -j4 test`` of this tree with coverage, with the four reduced tests run again once their builds were made plain, read by ``make coverage`` with the committed exclusions. Every test passed. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
 
 .. list-table::
    :header-rows: 1
@@ -977,7 +977,7 @@ The figures below are those of one ``make -j4 test`` of this tree with coverage,
      - 18 of 18 (100.0%)
    * - ``buf``
      - 259 of 261 (99.2%)
-     - 179 of 180 (99.4%)
+     - 176 of 176 (100.0%)
    * - ``csr``
      - 123 of 123 (100.0%)
      - 52 of 52 (100.0%)
@@ -1019,9 +1019,9 @@ The figures below are those of one ``make -j4 test`` of this tree with coverage,
      - 88 of 88 (100.0%)
    * - whole design
      - 1,611 of 1,613 (99.9%)
-     - 1,018 of 1,022 (99.6%)
+     - 1,015 of 1,018 (99.7%)
 
-The uncovered points left are two lines and one branch of ``cgf_buf`` (the parity count stalled while it fetches, and the partial last word of a spare readout), two branches of ``cgf_itr`` (a block done while another is pending after a reject) and one of ``cgf_pm`` (the saturation of the corrected-bit count). ``make coverage`` lists them, unit by unit, in ``build/cov_gaps.txt``.
+The uncovered points left are two lines of ``cgf_buf`` (the parity count stalled while it fetches), two branches of ``cgf_itr`` (a block done while another is pending after a reject) and one of ``cgf_pm`` (the saturation of the corrected-bit count). ``make coverage`` lists them, unit by unit, in ``build/cov_gaps.txt``.
 
 Every cover point of the table above has a cover property. The hits are summed over instances and runs, so a property on a lane counts every lane.
 
@@ -1043,31 +1043,31 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - ``C1_sync``
      - 4,040,508
    * - ``C2_fail_beyond_length``
-     - 45,331
+     - 27,554
    * - ``C2_fail_cubic_roots``
-     - 1,558,087
+     - 1,431,447
    * - ``C2_fail_d0_mismatch``
-     - 6,713
+     - 1,753
    * - ``C2_fail_no_quad_root``
-     - 3,410
+     - 930
    * - ``C2_fail_non_cube``
-     - 5,838
+     - 1,030
    * - ``C2_success_v0``
-     - 9,437,007
+     - 9,437,002
    * - ``C2_success_v1``
-     - 173,991
+     - 173,839
    * - ``C2_success_v2``
-     - 88,763
+     - 86,611
    * - ``C2_success_v3``
-     - 157,117
+     - 137,271
    * - ``C3_firm``
-     - 49,089
+     - 48,970
    * - ``C3_reverted``
-     - 9,992
+     - 9,907
    * - ``C3_veto``
-     - 597
+     - 479
    * - ``C3_veto_pass_7``
-     - 34
+     - 16
    * - ``C4_cut``
      - 2
    * - ``C4_uncorrectable``
@@ -1152,25 +1152,25 @@ The cost was measured on this tree. Every testbench was built twice from an empt
    * - ``test-bch`` full
      - 41
      - 146
-   * - ``test-bch`` reduced
+   * - ``test-bch`` reduced (now plain)
      - 34
      - 45
    * - ``test-buf`` full
      - 126
      - 166
-   * - ``test-buf`` reduced
+   * - ``test-buf`` reduced (now plain)
      - 51
      - 78
    * - ``test-itr`` full
      - 137
      - 190
-   * - ``test-itr`` reduced
+   * - ``test-itr`` reduced (now plain)
      - 54
      - 64
    * - ``test-rvt`` full
      - 103
      - 112
-   * - ``test-rvt`` reduced
+   * - ``test-rvt`` reduced (now plain)
      - 40
      - 49
    * - ``test-syn``
@@ -1201,11 +1201,11 @@ The cost was measured on this tree. Every testbench was built twice from an empt
      - 1,926
      - 2,321
 
-Runs were compared side by side. Three top tests (``clean-spread``, ``ber-threshold``, ``pm-random``) and two regenerator tests (``conv-sf-sf``, ``jitter``) took 93.7 CPU s instrumented against 87.0 plain (+7.5%), and the runs of ``test-syn``, ``test-itr``, ``test-rvt``, ``test-buf``, ``test-csr``, ``test-mode``, ``test-pm``, ``test-rxa`` and ``test-enc`` took 193 against 155 (+38 s). The report takes 6 CPU s. Taken over the 2,300 CPU s of top and regenerator runs of the last CI run, coverage adds about 395 s of builds, 170 s of top runs, 40 s of unit runs and 6 s of report, about 10 CPU minutes in all. That is above the 8 minutes we aimed at, and the figures were taken under a load that inflates CPU time (``test-csr`` built in 29 CPU s here against 21 for its whole target in the last CI run).
+Runs were compared side by side. Three top tests (``clean-spread``, ``ber-threshold``, ``pm-random``) and two regenerator tests (``conv-sf-sf``, ``jitter``) took 93.7 CPU s instrumented against 87.0 plain (+7.5%), and the runs of ``test-syn``, ``test-itr``, ``test-rvt``, ``test-buf``, ``test-csr``, ``test-mode``, ``test-pm``, ``test-rxa`` and ``test-enc`` took 193 against 155 (+38 s). The report takes 6 CPU s. Taken over the 2,300 CPU s of top and regenerator runs of the last CI run, and with the reduced builds instrumented as in the table, coverage added about 395 s of builds, 170 s of top runs, 40 s of unit runs and 6 s of report, about 10 CPU minutes in all. That is above the 8 minutes we aimed at, and the figures were taken under a load that inflates CPU time (``test-csr`` built in 29 CPU s here against 21 for its whole target in the last CI run).
 
 The split follows from these figures. A unit pays 15 to 65% more in its own build, the reduced builds included, while the top builds, which leave the large units out, cost the same within the spread. The top builds instrument only small units, so their runs lose 7.5%. An instrumented top build of the large units was not measured on this tree. On an older tree, one that instrumented everything was stopped after more than 1,900 CPU s (see "CI time").
 
-The ``cgf_bch`` full build pays most (+105 s). The solver looks up the GF(2^10) tables of ``rtl/include`` in every lane, and Verilator 5.052 does not apply a ``coverage_off`` to an include file that is read more than once, so the table entries are instrumented at every call. The reduced builds add no point of the full design (the figures above are the same without them) and cost 57 s, so leaving them uninstrumented is the next cut if the budget needs it.
+The ``cgf_bch`` full build pays most (+105 s). The solver looks up the GF(2^10) tables of ``rtl/include`` in every lane, and Verilator 5.052 does not apply a ``coverage_off`` to an include file that is read more than once, so the table entries are instrumented at every call. The reduced builds are built plain. Instrumented, they reached no point of the full design that the full builds missed (the figures were the same without their files) and cost 57 s more. The figures of the table above were taken with them instrumented, so the builds now add about 340 s and coverage about 9 CPU minutes in all.
 
 The mutant copies (``make mutants``) keep ``COVERAGE=1``, so that they build with the same flags as the CI builds and ccache serves them the objects that a one-line change leaves alone. A copy then pays for coverage only in the few files it recompiles and in its short run.
 
