@@ -171,6 +171,13 @@ module tb_cgf_term;
   bit restart_blind = 1'b0;
   longint restart_ignored = 0;
   int latency_before = -1;
+  // Receive line idle for whole gearbox periods from frame 6 of a block (block, periods). The block's
+  // span then outgrows the decode budget, so its readout starts before the decode has finished.
+  localparam int PAUSE_WORD = 6 * CGF_FRAME_WORDS;
+  int pause_block[2] = '{-1, -1};
+  int pause_periods[2] = '{0, 0};
+  bit pause_done[2] = '{1'b0, 1'b0};
+  int pause_left = 0;
   // Register reset alone at this transmit line word, rst_n and presetn together at reset_word, and
   // the line loopback from the start
   longint preset_word = -1;
@@ -403,6 +410,7 @@ module tb_cgf_term;
   // before the aligner is back in frame. Every other block must be decoded and match the model.
   function automatic block_class_e class_of(input longint block);
     if (block == 0) return CLASS_EITHER;
+    if (paused(block)) return CLASS_RAW;
     if (restart_block >= 0 && (block == restart_block || block == restart_block + 1)) return CLASS_LOST;
     if (lof_test && block >= lof_block) begin
       // The frame after the first good FAS is in sync but out of multiframe
@@ -414,6 +422,26 @@ module tb_cgf_term;
     if (lof_block >= 0 && block == lof_block + 1) return CLASS_EITHER;
     return CLASS_DECODED;
   endfunction
+
+  function automatic int pause_cycles(input longint block);
+    foreach (pause_block[i]) if (pause_block[i] >= 0 && block == pause_block[i]) return pause_periods[i] * CGF_GB_PERIOD;
+    return 0;
+  endfunction
+
+  function automatic bit paused(input longint block);
+    return pause_cycles(block) > 0;
+  endfunction
+
+  task automatic pause_args();
+    string text;
+    if ($value$plusargs("pause_a=%s", text) && $sscanf(text, "%d,%d", pause_block[0], pause_periods[0]) != 2)
+      $fatal(1, "FAIL: +pause_a needs <block>,<periods>");
+    if ($value$plusargs("pause_b=%s", text) && $sscanf(text, "%d,%d", pause_block[1], pause_periods[1]) != 2)
+      $fatal(1, "FAIL: +pause_b needs <block>,<periods>");
+    foreach (pause_block[i])
+      if (pause_block[i] == 0 || pause_periods[i] < 0) $fatal(1, "FAIL: pause in block 0 or of a negative length");
+    if (!$test$plusargs("watchdog=")) watchdog += pause_cycles(pause_block[0]) + pause_cycles(pause_block[1]);
+  endtask
 
   task automatic touch_stats(input longint key);
     block_stats_t fresh;
@@ -922,7 +950,12 @@ module tb_cgf_term;
     if (n % CGF_BLK_INFO_WORDS == 0) begin
       stats[key].first_out = cycle;
       fec_block_out(block);
-      if (stats[key].last_in >= 0) begin
+      // The paused block's words keep their delay, so its latency drops by exactly the pause
+      if (stats[key].last_in >= 0 && paused(block)) begin
+        if (jitter == 0 && latency_ref >= 0 && cycle - stats[key].last_in != latency_ref - pause_cycles(block))
+          fail($sformatf("block %0d latency %0d with a pause of %0d cycles, expected %0d", block,
+                         cycle - stats[key].last_in, pause_cycles(block), latency_ref - pause_cycles(block)));
+      end else if (stats[key].last_in >= 0) begin
         int latency = int'(cycle - stats[key].last_in);
         latency_blocks++;
         if (latency < latency_min) latency_min = latency;
@@ -1071,6 +1104,17 @@ module tb_cgf_term;
       return;
     end
     if (!rx_gearbox.tick(at)) begin
+      rx_line_valid <= 1'b0;
+      return;
+    end
+    if (rx_locked && pause_left == 0)
+      foreach (pause_block[i])
+        if (!pause_done[i] && pause_block[i] > 0 && rx_words == longint'(pause_block[i]) * CGF_BLK_WORDS + PAUSE_WORD) begin
+          pause_done[i] = 1'b1;
+          pause_left = pause_periods[i] * CGF_GB_WORDS;
+        end
+    if (pause_left > 0) begin
+      pause_left--;
       rx_line_valid <= 1'b0;
       return;
     end
@@ -2554,6 +2598,7 @@ module tb_cgf_term;
     read_args();
     pm_args();
     int_args();
+    pause_args();
     int_rst_fall(0);
     int_preset_fall(0);
     read_case();

@@ -152,6 +152,17 @@ TOP_ARGS_dead-pattern-mixed := +seed=25 +placement=spread +case=$(TOP_CASES)/top
 TOP_TESTS += power-up-43
 TOP_ARGS_power-up-43 := +seed=43 +placement=random +place_seed=43 +blocks=2 +expect_clean
 
+# Readout ahead of the decode. The receive line stays idle for whole gearbox periods from frame 6 of
+# a block, which stretches its span past the decode budget, so the readout cuts its decode. The
+# paused block is clean, so its words must be the received words, all flagged, with the block latency
+# shortened by exactly the pause. In decode-cut four periods in block 2 cut the decode in row pass 1,
+# and block 3 carries errors and must decode as in the model. In decode-cut-late one period in
+# block 1 cuts it in a later half-pass.
+TOP_TESTS += decode-cut decode-cut-late
+TOP_ARGS_decode-cut := +seed=26 +placement=spread +pause_a=2,4 +ber=2.0e-3 +ber_first=3 +ber_last=3 \
+	+blocks=3 +expect_flagged=1
+TOP_ARGS_decode-cut-late := +seed=27 +placement=spread +pause_a=1,1 +blocks=2 +expect_flagged=1
+
 # Register file at the top. presetn alone at line word 5,580 (traffic must go on untouched), both
 # resets there, the two loopbacks from the start at the full gearbox rate, and the active mode kept
 # by rst_n alone in RS mode with a change announced, then cleared by both resets. mode-preset has
@@ -205,7 +216,7 @@ top-run-%: $(TOP_BIN)
 
 # Tests listed in the README's known issues fail on the RTL today. They run with the others, and
 # their result is printed but does not fail the target.
-TOP_KNOWN_FAIL :=
+TOP_KNOWN_FAIL := decode-cut-late
 
 test-top: $(TOP_RUNS)
 	@n=0; for t in $(TOP_TESTS); do \
