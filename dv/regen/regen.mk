@@ -98,7 +98,8 @@ regen-run-model: $(REGEN_SELFTEST)
 	@$(REGEN_SELFTEST) > $(REGEN_OUT)/model.log 2>&1 || touch $(REGEN_OUT)/model.failed
 	@cat $(REGEN_OUT)/model.log
 
-COV_FILES += $(REGEN_TESTS:%=$(COV_DIR)/regen-%.dat)
+# A known failure can stop before it writes its coverage, so its file is not asked for
+COV_FILES += $(patsubst %,$(COV_DIR)/regen-%.dat,$(filter-out $(REGEN_KNOWN_FAIL),$(REGEN_TESTS)))
 
 regen-run-%: $(REGEN_BIN)
 	@rm -f $(REGEN_OUT)/$*.failed

@@ -206,7 +206,9 @@ $(TOP_BIN): $(TOP_SRCS)
 top_seed = $(patsubst +seed=%,%,$(filter +seed=%,$(TOP_ARGS_$(1))))
 TOP_RUNS := $(addprefix top-run-,$(TOP_TESTS))
 
-COV_FILES += $(TOP_TESTS:%=$(COV_DIR)/top-%.dat) $(COV_DIR)/top-lof.dat
+# A known failure can stop before it writes its coverage, so its file is not asked for
+COV_FILES += $(patsubst %,$(COV_DIR)/top-%.dat,$(filter-out $(TOP_KNOWN_FAIL),$(TOP_TESTS))) \
+	$(COV_DIR)/top-lof.dat
 
 top-run-%: $(TOP_BIN)
 	@rm -f $(TOP_OUT)/$*.failed
