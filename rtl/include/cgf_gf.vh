@@ -60,14 +60,3 @@ function automatic [CGF_SW-1:0] cgf_syn_of_degree;
     cgf_syn_of_degree = {cgf_gf_alpha(5 * d), cgf_gf_alpha(3 * d), cgf_gf_alpha(d)};
   end
 endfunction
-
-// Syndrome word times {alpha^(5e), alpha^(3e), alpha^e}
-function automatic [CGF_SW-1:0] cgf_syn_shift;
-  input [CGF_SW-1:0] s;
-  input integer e;
-  begin
-    cgf_syn_shift = {cgf_gf_mul(s[CGF_S5_LSB+:CGF_M], cgf_gf_alpha(5 * e)),
-                     cgf_gf_mul(s[CGF_S3_LSB+:CGF_M], cgf_gf_alpha(3 * e)),
-                     cgf_gf_mul(s[CGF_S1_LSB+:CGF_M], cgf_gf_alpha(e))};
-  end
-endfunction
