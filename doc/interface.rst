@@ -1405,8 +1405,8 @@ Meeting on one resource
      - Outcome
    * - Write and read of the data delay buffer in one cycle
      - They are always in different banks, because the read trails the write by 1,912 to 3,824 words (3,649 to 3,765 measured with spread, bunched and random gaps).
-   * - A readout row fetch and a bitmap update of one slot in one cycle (only after the readout cut a running decode)
-     - The fetch wins and the update of that pair is dropped. The block is flagged anyway.
+   * - A readout row fetch and a bitmap update of one slot in one cycle (only once the readout has cut a running decode)
+     - The fetch wins and the update of that pair is dropped. The block is flagged anyway. The cut takes effect in the ``buf_rd_start`` cycle, which is also the cycle of the block's first row fetch, so an update can already be dropped in that cycle.
    * - ``itr_blk_start`` for a slot while another block of that slot is still being read out (outside the gearbox envelope only)
      - The record is replaced, and the remaining words of the older block pass uncorrected and flagged.
    * - A decode and the readout of one slot

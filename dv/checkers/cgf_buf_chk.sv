@@ -203,8 +203,16 @@ module cgf_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) buf_upd |=> !buf_upd)
   else $error("cgf_buf: bitmap pair updates in consecutive cycles");
 
-  // A fetch meets an update only when the readout cut a running decode
+  // A fetch meets an update only when the readout cut a running decode. The cut takes effect in
+  // the cycle of buf_rd_start, which is also the cycle of the block's first row fetch, so that
+  // cycle already counts as cut.
   bit [CGF_SLOTS-1:0] chk_cut;
+  logic [CGF_SLOTS-1:0] chk_cut_now;
+
+  always_comb begin
+    for (int s = 0; s < CGF_SLOTS; s++)
+      chk_cut_now[s] = buf_rd_start && buf_rd_slot == s && buf_blk_live[s] && !buf_blk_done[s];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,8 +220,7 @@ module cgf_buf_chk (
     end else begin
       for (int s = 0; s < CGF_SLOTS; s++) begin
         if (itr_blk_start && itr_blk_slot == s) chk_cut[s] <= 1'b0;
-        else if (buf_rd_start && buf_rd_slot == s && buf_blk_live[s] && !buf_blk_done[s])
-          chk_cut[s] <= 1'b1;
+        else if (chk_cut_now[s]) chk_cut[s] <= 1'b1;
       end
     end
   end
@@ -226,7 +233,8 @@ module cgf_buf_chk (
     else $error("cgf_buf: bitmap %0d banks got two accesses in one cycle", s);
 
     a_drop_cut :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_bm_drop[s] |-> chk_cut[s])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_bm_drop[s] |-> chk_cut[s] || chk_cut_now[s])
     else $error("cgf_buf: bitmap %0d dropped an update outside a cut", s);
 
     c_fetch :

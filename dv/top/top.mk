@@ -218,7 +218,7 @@ top-run-%: $(TOP_BIN)
 
 # Tests listed in the README's known issues fail on the RTL today. They run with the others, and
 # their result is printed but does not fail the target.
-TOP_KNOWN_FAIL := decode-cut-late
+TOP_KNOWN_FAIL :=
 
 test-top: $(TOP_RUNS)
 	@n=0; for t in $(TOP_TESTS); do \

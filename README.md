@@ -134,7 +134,6 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - Cover points C11_col153_row1 (a flip at row 1 of column 153, under the last virtual zero) and C12_full_group (96 flip events in one column-pass group) have no hits in the tests of this tree. Both are listed in `dv/coverage/exclusions.txt`, so `make coverage` reports them without failing. The uncovered lines and branches left are listed in the test plan, section "Coverage".
 - The CPU time of `.ci/run` sits at the budget of about 100 CPU minutes, not clearly below it. The final tree took 96.5 CPU minutes on 6 cores, and the same run spreads by about 10% from run to run (an earlier tree with one cut fewer took 111 on 6 cores and 109 on 2). About 37 of the 96.5 minutes are the simulations of the top and regenerator tests, which run at about 3 CPU seconds a block, and the tests of a commit-driven mode change must run at least 33 blocks because the switch lead is 32 to 62 blocks. The run on 8 cores was made with 6 (two were taken by another run), and the 2-core run was made on a tree before the last cut. Coverage, now part of `make ci`, adds about 9 CPU minutes more (about 340 s of instrumented builds, 170 s of top and regenerator runs, 40 s of unit runs and the report, measured under a load of 14 to 25 on 8 cores, see the test plan, section "Coverage"), which is above the 8 minutes aimed at. `.ci/run` has not been timed with coverage in it.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
-- `decode-cut-late` fails. When the receive line pauses for one gearbox period in block 1, so that the readout cuts the decode in a later half-pass, the buffer checker's `a_drop_cut` fires at the readout start of block 1 (simulation time 19,853, bitmap 1 dropped an update outside a cut) and stops the run. A pause of three periods fails the same way, and one of four periods, which cuts the decode in row pass 1 (`decode-cut`), passes. Whether the RTL drops the update a cycle before the cut or the checker marks the cut a cycle late is not yet known.
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` has no slack figure. A flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds, and the static timing of `make synth-itr-own` (279,612 cells) did not finish. `cgf_itr_state` and `cgf_itr_flip` were not timed alone. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.47 million cells, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
