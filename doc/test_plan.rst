@@ -620,6 +620,10 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - Power-up from random flop state with seed 43, which once made ``cgf_enc_chk`` (``a_start_is_zero``) fire at the first clock edge. The checkers are enabled by the datapath reset, which ``cgf_csr`` asserts three edges after ``rst_n`` falls, so they see random state until then. No checker may fire, and two blocks must be clean.
      - ``test-top``
      - passing. Seeds 1 to 90 were also run to cycle 20 with no checker firing.
+   * - decode-cut
+     - The receive line stays idle for whole gearbox periods from frame 6 of a block (``+pause_a``), which stretches that block's span past the decode budget, so the readout cuts its decode. The paused block is clean, so its words must equal the received words, every word flagged, with the block latency shorter than the others by exactly the pause. In ``decode-cut`` four periods in block 2 cut the decode in row pass 1, and block 3 carries errors at 2.0e-3 and must decode as in the model. In ``decode-cut-late`` one period in block 1 cuts the decode in a later half-pass, where bitmap updates of the running decode meet the readout's first row fetch.
+     - ``test-top``
+     - passing. ``decode-cut-late`` first failed on ``a_drop_cut`` of ``cgf_buf_chk``, because the checker counted the cut from the cycle after ``buf_rd_start``. The cut takes effect in that cycle, which is also the cycle of the block's first row fetch, and the checker now counts it (the RTL was right). Block 1 of ``decode-cut-late`` has all 1,912 words flagged and a latency of 958 cycles, one gearbox period of 374 cycles below the others.
    * - Threshold run
      - 2,000 seeded blocks at 3.76e-3 at a seeded random placement, with ``cgf_rvt`` and the model's default reverting rules: no residual error, output and info-bit flip count equal to the model's, block latency identical on every block. Measured: 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block.
      - ``top-2000`` (outside CI)
