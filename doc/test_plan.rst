@@ -402,7 +402,7 @@ The encoder and decoder run side by side in one testbench (``dv/unit/rs``). Ever
 cgf_pm
 ~~~~~~
 
-The testbench drives the three compare streams, the block starts and dones of three slots at once, RS records and ticks, and keeps its own count of every block, every interval and the SD and SF states, with the 72-bit products computed in the testbench. Block results are compared through the hierarchical names of the interface page. Ticks are placed in the cycle of a block result, in the cycle after one, in the cycle of an RS record and at random. Flip densities of 25%, 12%, 8%, 0.4% and 0 of the compared bits give intervals above SF, above SD only and below both, and thresholds are changed at random every 17 intervals. Three seeds run.
+The testbench drives the three compare streams, the block starts and dones of three slots at once, RS records and ticks, and keeps its own count of every block, every interval and the SD and SF states, with the 72-bit products computed in the testbench. Block results are compared through the hierarchical names of the interface page. Ticks are placed in the cycle of a block result, in the cycle after one, in the cycle of an RS record and at random. Flip densities of 25%, 12%, 8%, 0.4% and 0 of the compared bits give intervals above SF, above SD only and below both, and thresholds are changed at random every 17 intervals. Three seeds run. Every random draw is a statement of its own, never part of an ``&&`` or a ``case`` selector, because Verilator can skip or repeat such a draw in one build and not in another. A seed therefore takes the same path in the plain and the coverage build.
 
 .. list-table::
    :header-rows: 1

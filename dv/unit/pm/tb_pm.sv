@@ -224,6 +224,12 @@ module tb_pm;
     return mask;
   endfunction
 
+  function automatic bit [511:0] random_word();
+    bit [511:0] word;
+    for (int k = 0; k < 16; k++) word[32*k+:32] = $urandom;
+    return word;
+  endfunction
+
   function automatic bit [31:0] random_mask32(input int percent);
     bit [31:0] mask = '0;
     for (int i = 0; i < 32; i++) mask[i] = ($urandom % 1000) < percent;
@@ -276,7 +282,8 @@ module tb_pm;
       rs_row_t row;
       int fec_ones = $urandom % (density * 4 + 1);
       int fec_zeros = $urandom % (density * 4 + 1);
-      bit counted = rs_on && events_ok && ($urandom % 8) != 0;
+      bit sampled = ($urandom % 8) != 0;
+      bit counted = rs_on && events_ok && sampled;
       row.dec = ($urandom % 6) != 0;
       row.symbols = $urandom % 129;
       row.corr = $urandom % 17;
@@ -321,16 +328,20 @@ module tb_pm;
   task automatic drive_blocks(input bit allow_done);
     int order[Slots];
     bit took_rpar = 1'b0;
+    bit open_now;
     buf_pm_start <= 1'b0;
     buf_pm_info_valid <= 1'b0;
     buf_pm_rpar_valid <= 1'b0;
     buf_pm_cpar_valid <= 1'b0;
     buf_pm_done <= 1'b0;
-    buf_pm_info_data <= {16{$urandom}};
+    buf_pm_info_data <= random_word();
     buf_pm_rpar_data <= $urandom;
     buf_pm_cpar_data <= $urandom;
 
-    if (!active[next_slot] && cycle >= done_at[next_slot] + ResultLatency && ($urandom % 40) == 0) begin
+    // Every draw is taken before the condition that uses it. Inside && or a case selector, a
+    // draw can be skipped or repeated depending on the build, which changes the whole run.
+    open_now = ($urandom % 40) == 0;
+    if (!active[next_slot] && cycle >= done_at[next_slot] + ResultLatency && open_now) begin
       active[next_slot] = 1'b1;
       sums[next_slot] = '{slot: next_slot, ones: 0, zeros: 0, decoded: 1'b0, uncorr: 1'b0};
       info_left[next_slot] = 20 + $urandom % 30;
@@ -347,12 +358,14 @@ module tb_pm;
     order.shuffle();
     foreach (order[i]) begin
       int s;
+      bit pick;
       bit [511:0] data;
       bit [511:0] mask;
       s = order[i];
       if (!active[s]) continue;
-      if (info_left[s] > 0 && ($urandom % 2) == 0) begin
-        data = {16{$urandom}};
+      pick = ($urandom % 2) == 0;
+      if (info_left[s] > 0 && pick) begin
+        data = random_word();
         mask = random_mask(density);
         buf_pm_info_valid <= 1'b1;
         buf_pm_info_slot  <= 2'(s);
@@ -369,10 +382,12 @@ module tb_pm;
     order.shuffle();
     foreach (order[i]) begin
       int s;
+      bit pick;
       bit [31:0] data;
       bit [31:0] mask;
       s = order[i];
-      if (active[s] && rpar_left[s] > 0 && ($urandom % 2) == 0) begin
+      pick = ($urandom % 2) == 0;
+      if (active[s] && rpar_left[s] > 0 && pick) begin
         data = $urandom;
         mask = random_mask32(density);
         buf_pm_rpar_valid <= 1'b1;
@@ -389,10 +404,12 @@ module tb_pm;
     order.shuffle();
     foreach (order[i]) begin
       int s;
+      bit pick;
       bit [31:0] data;
       bit [31:0] mask;
       s = order[i];
-      if (active[s] && info_left[s] == 0 && cpar_left[s] > 0 && ($urandom % 2) == 0) begin
+      pick = ($urandom % 2) == 0;
+      if (active[s] && info_left[s] == 0 && cpar_left[s] > 0 && pick) begin
         data = $urandom;
         mask = random_mask32(density);
         buf_pm_cpar_valid <= 1'b1;
@@ -664,25 +681,34 @@ module tb_pm;
   task automatic run_saturation();
     longint  cycles = (Max32 / 2047) + 10;
     rs_row_t row = '{dec: 1'b1, ones: 512 + 2047, zeros: 2047, symbols: 128, corr: 16, uncorr: 16};
-    buf_pm_info_slot <= 2'd0;
-    buf_pm_info_data <= '1;
-    buf_pm_info_mask <= '0;
-    buf_pm_rs_mask <= '1;
-    buf_pm_rs_split <= 3'd4;
-    buf_pm_rs_start <= 1'b1;
-    buf_pm_rs_end <= 1'b1;
-    buf_pm_rs_row <= 1'b1;
-    buf_pm_rs_row_dec <= 1'b1;
-    buf_pm_rs_symbols <= 8'd128;
-    buf_pm_rs_corr <= 5'd16;
-    buf_pm_rs_uncorr <= 5'd16;
-    buf_pm_rs_fec_ones <= 11'h7FF;
-    buf_pm_rs_fec_zeros <= 11'h7FF;
     for (longint i = 0; i <= cycles + 8; i++) begin
       bit tick;
       tick = i == cycles;
       @(posedge clk);
       cycle++;
+
+      // The last step's inputs are sampled at this edge, so they are replaced only now, like
+      // every other input. Set before the edge, they would turn its info word into a counted row.
+      if (i == 0) begin
+        buf_pm_start <= 1'b0;
+        buf_pm_rpar_valid <= 1'b0;
+        buf_pm_cpar_valid <= 1'b0;
+        buf_pm_done <= 1'b0;
+        buf_pm_info_slot <= 2'd0;
+        buf_pm_info_data <= '1;
+        buf_pm_info_mask <= '0;
+        buf_pm_rs_mask <= '1;
+        buf_pm_rs_split <= 3'd4;
+        buf_pm_rs_start <= 1'b1;
+        buf_pm_rs_end <= 1'b1;
+        buf_pm_rs_row <= 1'b1;
+        buf_pm_rs_row_dec <= 1'b1;
+        buf_pm_rs_symbols <= 8'd128;
+        buf_pm_rs_corr <= 5'd16;
+        buf_pm_rs_uncorr <= 5'd16;
+        buf_pm_rs_fec_ones <= 11'h7FF;
+        buf_pm_rs_fec_zeros <= 11'h7FF;
+      end
       buf_pm_info_valid <= i < cycles;
       if (i < cycles) due_row[cycle+RowLatency] = row;
       pm_tick <= tick;
@@ -714,18 +740,30 @@ module tb_pm;
     // the block's 1,039,214 code bits, above SF and above SD only
     for (int i = 0; i < intervals; i++) begin
       int kind;
+      int pick;
       int load;
+      int length;
+      bit rs_enable;
+      bit [31:0] sd;
+      bit [31:0] sf;
       kind = $urandom % 4;
-      case ($urandom % 5)
+      pick = $urandom % 5;
+      case (pick)
         0: load = 250;
         1: load = 80;
         2: load = 4;
         3: load = 0;
         default: load = 120;
       endcase
-      if (i % 17 == 16) set_thresholds($urandom % 32'h0100_0000, $urandom % 32'h0200_0000);
+      if (i % 17 == 16) begin
+        sf = $urandom % 32'h0200_0000;
+        sd = $urandom % 32'h0100_0000;
+        set_thresholds(sd, sf);
+      end
       if (i % 17 == 0 && i > 0) set_thresholds(32'h0041_8937, 32'h00C4_9BA5);
-      run_interval(300 + $urandom % 1500, load, ($urandom % 3) == 0, kind);
+      rs_enable = ($urandom % 3) == 0;
+      length = 300 + $urandom % 1500;
+      run_interval(length, load, rs_enable, kind);
       if (errors > 30) break;
     end
     run_interval(4000, 0, 1'b0, 3);

@@ -163,6 +163,7 @@ module tb_pm_rs;
   bit [511:0] due_data[longint];
   bit [511:0] due_mask[longint];
   bit due_rs[longint];
+  bit due_bypass[longint];
   row_event_t expected[$];
 
   // A slot whose last readout was cut still holds fresh records, so its next block writes them all
@@ -190,8 +191,10 @@ module tb_pm_rs;
     rec.fec_zeros = dec ? $urandom % 200 : 0;
     for (int b = 0; b < Ways; b++) begin
       int picked[$];
-      rec.uncorr[b] = dec && ($urandom % 10) == 0;
-      rec.count[b]  = (!dec || rec.uncorr[b] || ($urandom % 4) == 0) ? 0 : 1 + $urandom % Entries;
+      bit uncorr_pick = ($urandom % 10) == 0;
+      bit empty_pick = ($urandom % 4) == 0;
+      rec.uncorr[b] = dec && uncorr_pick;
+      rec.count[b]  = (!dec || rec.uncorr[b] || empty_pick) ? 0 : 1 + $urandom % Entries;
       while (picked.size() < rec.count[b]) begin
         int lane = $urandom % Lanes;
         if (!(lane inside {picked})) picked.push_back(lane);
@@ -245,22 +248,26 @@ module tb_pm_rs;
     int info_ones[Rows];
     int info_zeros[Rows];
     int stop_at = ($urandom % 4) == 0 ? $urandom % BlockWords : BlockWords;
+    bit bypass;
 
-    // Mode of the block, then its records
+    // Mode of the block, then its records. The bypass is drawn after the edge on purpose. Drawn
+    // next to stop_at, the two equal conditions were merged by Verilator into a single draw.
     @(posedge clk);
+    bypass = ($urandom % 4) == 0;
     rxa_info_valid <= 1'b1;
     rxa_info_slot <= 2'(slot);
     rxa_info_rs <= rs;
     rxa_info_prev_rs <= prev_rs;
-    rxa_info_bypass <= ($urandom % 4) == 0;
+    rxa_info_bypass <= bypass;
     @(posedge clk);
     rxa_info_valid <= 1'b0;
 
     for (int r = 0; r < Rows; r++) begin
       bit r5 = rs && !prev_rs && r < R5Rows;
+      bit skip_pick = ($urandom % 16) == 0;
       info_ones[r]  = 0;
       info_zeros[r] = 0;
-      if (!slot_cut[slot] && ($urandom % 16) == 0) begin
+      if (!slot_cut[slot] && skip_pick) begin
         // No record this time, so the one left from three blocks ago is stale
         recs[r] = '{default: 0};
         counted[r] = 1'b0;
@@ -312,6 +319,7 @@ module tb_pm_rs;
       due_data[cycle+OutDelay] = data;
       due_mask[cycle+OutDelay] = mask;
       due_rs[cycle+OutDelay]   = rs;
+      due_bypass[cycle+OutDelay] = bypass;
       if (end_row >= 0 && counted[end_row]) begin
         row_event_t want;
         bit r5 = !prev_rs && end_row < R5Rows;
@@ -340,11 +348,15 @@ module tb_pm_rs;
 
     if (rst_n && due_mask.exists(cycle)) begin
       if (due_rs[cycle] !== buf_rs_word) fail($sformatf("RS word flag %b", buf_rs_word));
+      // Keep this check. Without a reader of the bypass flag, a build without coverage drops the
+      // bypass logic together with the $urandom that drives it, and every later draw moves.
+      if (due_bypass[cycle] !== buf_rs_bypass) fail($sformatf("bypass flag %b", buf_rs_bypass));
       if (buf_rs_mask !== due_mask[cycle])
         fail($sformatf("RS mask differs in %0d bits", $countones(buf_rs_mask ^ due_mask[cycle])));
       due_mask.delete(cycle);
       due_data.delete(cycle);
       due_rs.delete(cycle);
+      due_bypass.delete(cycle);
     end
 
     if (rst_n && pm_row_valid) begin
