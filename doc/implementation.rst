@@ -178,10 +178,33 @@ Results
 
 The figures below are from the synthesized netlist before placement, with ideal clocks and
 no wire load. Cells count every leaf instance including macros. Levels count the cells on
-the path after the launching flop or input port. The worst path of every unit so far starts
-at an input port, so the worst path between flops is given as well. ``syn/sta.tcl`` finds it
-by moving the port budgets far out of the way and timing again, so it may also start or end
-at a macro. Each row was measured with ``make synth-<unit>``.
+the path after the launching flop or input port. Each row was measured with
+``make synth-<unit>``.
+
+``syn/sta.tcl`` times a netlist in three searches. The first takes the paths launched by
+flops and macros, the second the paths from the input ports, and the third the paths
+between flops and macros alone, with the output budgets moved out of the way. The worse of
+the first two is the WNS in the tables, and the third gives the flop-to-flop column, whose
+paths may also start or end at a macro.
+
+The ports are timed on their own because of the way OpenSTA handles input delays. Every port
+with an input delay gets a search tag of its own, and the search time grows with the square
+of the port count. On a test netlist of 10,000 cells one search took 7 s with 5,000 delayed
+ports and 41 s with 10,000. Our wide units have tens of thousands of input bits (16,943 in
+``cgf_rvt``), and a top with its units cut out has over 100,000, which is why the static
+timing of ``make synth`` and ``make synth-itr-own`` never finished with the earlier script.
+The script now removes the input delays after reading the SDC. In the port search the ports
+launch at the clock edge from OpenSTA's default input arrival
+(``sta_input_port_default_clock``), which is a single tag for all of them, and the capture
+clock gets a source latency of minus the input budget instead: -625 ps early, which the setup
+checks use, and -250 ps late, which the hold checks use. The slack is the same, but this
+only works while every data input has the same budget, as ``syn/cgf.sdc`` gives them today.
+As a check, the script gives the start port of the worst port path its real input delays
+back, times that port alone and stops with an error if its setup or hold slack differs. The
+path reports in ``sta.log`` show the moved capture edge, and ``timing.txt`` has the budget
+added back into the arrival. On a test netlist with 2,000 ports the old and the new script
+gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3 minutes
+(296,187 cells), and a run that goes beyond ``STA_TIMEOUT`` (2 hours) fails.
 
 .. list-table:: Unit results at 3,125 ps, setup at the slow corner
    :header-rows: 1
@@ -244,14 +267,30 @@ at a macro. Each row was measured with ``make synth-<unit>``.
      - 18
      - +2,123 (18 levels)
 
+   * - ``cgf_itr_state``
+     - 663,823
+     - 65,622
+     - 0
+     - +1,750
+     - ``syn_cpar_group`` to the syndrome store ``itr_sc_q``
+     - 16
+     - +2,412 (14 levels)
+   * - ``cgf_itr_flip``
+     - 594,623
+     - 47,106
+     - 0
+     - +2,041
+     - ``itr_ev_pos_s14`` to the flip map ``itr_flip_map``
+     - 11
+     - +2,578 (12 levels)
    * - ``cgf_rvt``
-     - 241,052
-     - 10,342
+     - 296,187
+     - 19,594
      - 9
-     - +1,523
-     - ``itr_flip_group`` to the bounded flip map ``rvt_flip_map``
-     - 8
-     - +2,394 (11 levels)
+     - +1,361
+     - ``itr_flip_group`` to the bounded flip map ``rvt_flip_map``, port to port
+     - 12
+     - +2,309 (13 levels)
    * - ``cgf_rs``
      - 391,134
      - 32,043

@@ -11,6 +11,7 @@ SYNTH_PNR_MEM_KB ?= 14000000
 PNR_THREADS ?= 3
 # OpenSTA's threads wait by spinning, which slows it down on a loaded machine
 STA_THREADS ?= 1
+STA_TIMEOUT ?= 2h
 
 SYNTH_RAMS := rtl/lib/asap7/cgf_ram_1p.v rtl/lib/asap7/cgf_ram_1r1w.v \
 	rtl/lib/asap7/cgf_asap7_sp.v rtl/lib/asap7/cgf_asap7_rf.v
@@ -42,12 +43,14 @@ define orfs_run
 		CGF_INCDIRS="$(addprefix $(CURDIR)/,$(SYNTH_INCDIRS))" $(3)
 endef
 
-# Timing of a netlist: $(1) top, $(2) work folder
+# Timing of a netlist: $(1) top, $(2) work folder. A run that fails or times out leaves no
+# timing.txt behind.
 define sta_run
+	@rm -f $(2)/timing.txt
 	CGF_NETLIST=$(2)/results/asap7/$(1)/base/1_2_yosys.v CGF_TOP=$(1) CGF_SDC=syn/cgf.sdc \
 		CGF_REPORT=$(2)/timing.txt CGF_WC_LIBS="$(SYNTH_WC_LIBS)" CGF_BC_LIBS="$(SYNTH_BC_LIBS)" \
-		$(STA) -no_init -no_splash -threads $(STA_THREADS) -exit syn/sta.tcl > $(2)/sta.log 2>&1 \
-		|| (tail -20 $(2)/sta.log; exit 1)
+		timeout $(STA_TIMEOUT) $(STA) -no_init -no_splash -threads $(STA_THREADS) -exit syn/sta.tcl \
+		> $(2)/sta.log 2>&1 || (tail -20 $(2)/sta.log; echo "sta: FAIL"; rm -f $(2)/timing.txt; exit 1)
 	@echo "$(1):"; cat $(2)/timing.txt
 endef
 
