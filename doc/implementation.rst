@@ -109,7 +109,8 @@ Constraints
 -----------
 
 The clock is 3,125 ps on ``clk``. Every data input and output gets a maximum delay of 20% of
-the period (625 ps) and a minimum delay, 50 ps on inputs and 0 ps on outputs. Unit ports
+the period (625 ps) and a minimum delay, 250 ps on inputs and 0 ps on outputs. The 250 ps
+include the clock tree of the launching unit (see the layout section). Unit ports
 are driven and captured by flops in the neighbouring unit, so 625 ps on each side leaves the
 unit 60% of the period for a path from port to port, which ``s_axis_tready`` in
 ``cgf_txf`` needs.
@@ -267,6 +268,14 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - 18
      - +2,123 (18 levels)
 
+   * - ``cgf_itr`` own logic (``make synth-itr-own``)
+     - 279,612
+     - 10,132
+     - 0
+     - +1,533
+     - ``buf_rd_slot`` to the pin ``itr_clr_valid_s14`` of ``u_state``, port to port
+     - 9
+     - +2,452 (11 levels)
    * - ``cgf_itr_state``
      - 663,823
      - 65,622
@@ -333,9 +342,21 @@ minimum input delay just covers the 50 ps macro hold time. This is the same path
 The ``cgf_pm`` row is from the current RTL, with the RS counting of ``cgf_pm_rs``. Its worst
 flop-to-flop path runs from ``pm_blk_valid_q`` to the interval bit count ``pm_close_bits_q``,
 and its tightest hold check at the fast corner is +30.8 ps (``pm_done_s`` into
-``pm_blk_valid_q``). The ``cgf_rvt`` and ``cgf_rs`` rows were measured before the RS counting
-moved into ``cgf_pm`` and before ``cgf_buf_rs`` gained its count store, so they do not cover
-those changes. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
+``pm_blk_valid_q``). The ``cgf_rvt`` row is from the current RTL, dead-pattern flag included. It
+has grown by about 55,000 cells and 9,250 flops since the earlier run (241,052 cells and
+10,342 flops).
+Its worst path is still the bounded flip map, now 12 levels from ``itr_flip_group`` straight
+to the output port ``rvt_flip_map``, and its worst flop-to-flop path runs from the read port
+of a record macro (``u_records``) to the lookup word ``rvt_lut_word_l1`` in
+``u_mark_lookup``. Its tightest hold check at the fast corner is -2.3 ps, from
+``rvt_ent_row_r1`` straight into the write data of a record macro. The ``cgf_rs`` row was
+measured again on the current RTL (37 minutes, 4.3 GB) and came out the same as before, cell
+for cell. Its worst path leaves only 533 ps for wires, below the roughly 600 ps that we want
+to keep for placement and routing. It starts at the port ``txf_info_index``, decodes the index
+in about 13 levels and then runs through an XOR chain of about 20 levels into the encoder
+data ``rs_enc_data`` of ``cgf_rs_enc``, 35 levels in all. The worst flop-to-flop path has 35
+levels as well, from the Chien search counter ``dec_chien_cnt`` to ``ch_zeros`` in a Chien
+way, at +1,322 ps. Its tightest hold check at the fast corner is +34.9 ps. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
 both-resets net, which leaves the unit through ``csr_both_rst_n`` and drives the reset pins of
 every mode flop. With no buffering before placement the flop sees that whole load, and the
 output port check fails. The same load first slowed the reset chain inside ``cgf_csr_rst``,
@@ -361,12 +382,14 @@ equal, and without the module boundary synthesis merges their flops back into on
 worst flop-to-flop path of ``cgf_buf`` is now the readout fetch decision into the enable
 flop of a bank, which has 2,123 ps of slack before placement.
 
-Hold is met at the fast corner in every unit above with ideal clocks. The tightest hold check
-is the read address of the parity ring in ``cgf_enc``, which comes straight from the
+Hold is met at the fast corner with ideal clocks in every unit but ``cgf_rvt``, which misses
+it by 2.3 ps on the write data of a record macro. The tightest check that is met is the read
+address of the parity ring in ``cgf_enc``, which comes straight from the
 ``txf_par_index`` port and meets the 50 ps macro hold time with no slack to spare. Hold
 repair in the layout run has to cover it.
 
-Every unit above meets timing with more than 1.7 ns of slack before placement. The wide units will
+Apart from ``cgf_rs`` and the reset port of ``cgf_csr``, every unit meets timing with more
+than 1.1 ns of slack before placement. The wide units will
 lose a good part of that to wires and to buffering of their high-fanout enables, and only a
 layout run can tell how much. For example, one enable in ``cgf_enc_col``
 (``enc_valid_s3``) loads all 29,790 column remainder flops.
@@ -398,7 +421,7 @@ unit kept as a black box (``SYNTH_BLACKBOXES``): ``cgf_enc``, ``cgf_txf``, ``cgf
 Right after elaboration ``syn/cut_units.tcl`` flattens the top and turns every pin of a black
 box into a port of the top (Yosys ``expose -evert``). A unit output becomes an input port
 and a unit input an output port, so the ports of the top and the cut-out units all get the
-budgets of ``syn/cgf.sdc`` (625 ps at most, 50 ps and 0 ps at least), the same budgets that
+budgets of ``syn/cgf.sdc`` (625 ps at most, 250 ps and 0 ps at least), the same budgets that
 the units are timed against. A path through glue from one unit to the next is covered only
 as far as both ends keep within 625 ps of their pins. Clock pins of the units are not made
 ports, because the clock would then be timed as data on its way out.
@@ -407,8 +430,10 @@ ports, because the clock would then be timed as data on its way out.
 fakeregfile_128x64 macros (the loopback store). Of these cells 108,952 are BUFx2 cells that
 Yosys puts on the wires that run straight from one unit to the next, because each such wire
 now joins an input port to an output port. That leaves about 10,000 cells of real glue. The
-netlist has 215,632 port bits, and its static timing had not finished after an hour on the
-shared machine, so there is no slack for the tops yet. ``make synth-regen`` has not been run.
+netlist has 215,632 port bits. Its static timing did not finish with the earlier
+``syn/sta.tcl``, which gave every port an input delay of its own (see the results section),
+and the top was not synthesized again after that script was changed, so there is no slack for
+the tops yet. ``make synth-regen`` has not been run.
 
 Layout
 ------
@@ -570,7 +595,7 @@ the write data of the pace ring macro, the path that had 0 ps before placement, 
      - About 1.5 million cells, and synthesis alone needs 4 to 6 GB (see the scheduler
        area section). The reduced build is the layout candidate.
    * - ``cgf_rvt``
-     - 241,052
+     - 296,187
      - Several hundred thousand cells. The reduced build is the layout candidate.
    * - ``cgf_buf``
      - 913,995
@@ -725,13 +750,52 @@ did not change, so the whole reduction of the state module is in the last group.
 ``make synth-itr`` with hierarchical synthesis (``SYNTH_HIERARCHICAL=1``) finished once, on
 the RTL before the two reductions below, in 89 minutes at a peak of 6.2 GB. It mapped to
 1,471,629 ASAP7 cells: 725,749 in ``cgf_itr_state``, 575,978 in ``cgf_itr_flip`` and 169,902
-in the scheduler's own logic. Its static timing had not finished when these figures were
-written, so there is no slack for ``cgf_itr``. A flat ``make synth-itr`` of the reduced RTL was
-started later and stopped by the out-of-memory killer after 42 minutes, in ABC, at 4.2 GB,
-while other builds shared the machine. The scheduler is therefore timed in parts:
-``make synth-itr-own`` maps its own logic with ``cgf_itr_state`` and ``cgf_itr_flip`` as black
-boxes, whose pins get the port budgets as in the tops, and ``make synth-itr_state`` and
-``make synth-itr_flip`` map the two modules on their own.
+in the scheduler's own logic. Its static timing did not finish with the earlier
+``syn/sta.tcl``. A flat ``make synth-itr`` of the reduced RTL was started later and stopped by
+the out-of-memory killer after 42 minutes, in ABC, at 4.2 GB, while other builds shared the
+machine. The scheduler is therefore timed in parts: ``make synth-itr-own`` maps its own logic
+with ``cgf_itr_state`` and ``cgf_itr_flip`` as black boxes, whose pins get the port budgets
+as in the tops, and ``make synth-itr_state`` and ``make synth-itr_flip`` map the two modules
+on their own. All three now have figures in the unit results table.
+
+.. list-table:: The scheduler in parts, current RTL
+   :header-rows: 1
+   :widths: 34 16 16 17 17
+
+   * - Run
+     - Cells
+     - Input bits
+     - Synthesis
+     - Timing
+   * - ``make synth-itr_state``
+     - 663,823
+     - 92,930
+     - 38 min, 2.7 GB
+     - 4 min, 4.1 GB
+   * - ``make synth-itr_flip``
+     - 594,623
+     - 1,059
+     - 39 min, 2.1 GB
+     - 3 min, 2.7 GB
+   * - ``make synth-itr-own``
+     - 279,612
+     - 110,355
+     - 11 min, 1.4 GB
+     - 1 min, 1.9 GB
+
+Synthesis times are wall times on the shared machine, and memory is the peak resident size.
+In ``make synth-itr-own`` 108,795 of the cells are BUFx2 cells that join an input port
+straight to an output port, on wires that run between the pins of the two black boxes, so
+the scheduler's real logic is about 171,000 cells. With the two modules that makes about
+1.43 million cells for ``cgf_itr``, close to the 1,471,629 of the hierarchical run on the
+older RTL. Every part keeps more than 1.5 ns of slack before placement. The worst paths of
+``cgf_itr_state`` and ``cgf_itr_flip`` start at their input ports (``syn_cpar_group`` into the
+syndrome store ``itr_sc_q``, 16 levels, and ``itr_ev_pos_s14`` into ``itr_flip_map``,
+11 levels). In ``make synth-itr-own`` the worst path runs from ``buf_rd_slot`` through 9
+levels to the ``itr_clr_valid_s14`` pin of the state module, and so is covered by the budgets
+on both sides. A path that crosses from the scheduler into a part is timed only against the
+625 ps budget at the part's pin, as for the units in the tops. The tightest hold checks at
+the fast corner are +43.2 ps (state), +43.6 ps (flip) and +34.4 ps (own logic).
 
 Two parts were reduced. Neither changes the schedule, the latency or a port, and the outputs
 are bit-exact.
@@ -980,14 +1044,9 @@ Only ``cgf_csr`` has been routed to the end with timing met. The solver lane was
 SDC (``cgf_regen_link`` was routed with the new one and misses hold by 5.1 ps at its pace ring macro), and the
 layout runs of ``cgf_txf``, ``cgf_rxa``,
 ``cgf_rs_kes``, ``cgf_rs_chien`` and the reduced builds of ``cgf_itr``, ``cgf_rvt`` and
-``cgf_buf`` are still to finish or to run. ``cgf_itr`` has no slack figure.
-``make synth-itr-own`` mapped the scheduler's own logic in 78 minutes on the shared machine,
-to 279,612 cells with 10,132 flops. Of these 132,119 are BUFx2 cells on wires that run
-straight between the pins of the two black boxes, which leaves about 147,000 cells of logic.
-Its static timing, on a netlist of 221,936 port bits, did not finish in the time left. The
-parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
-``make synth-rvt`` and ``make synth-rs`` have not been run on the current RTL, and neither
-has ``make synth-regen``. The hold checks that sat at 0 ps or less before placement (the parity
+``cgf_buf`` are still to finish or to run. ``cgf_itr`` is timed in its three parts but has
+no flat netlist. ``make synth`` and ``make synth-regen`` were not run with the new
+``syn/sta.tcl``, so the tops have no slack figure. The hold checks that sat at 0 ps or less before placement (the parity
 ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf``,
 ``core_rx_valid`` into the pace ring in ``cgf_regen_link`` and the record write data in
 ``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here.

@@ -97,23 +97,26 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 
 `make top-2000` was run again on the final RTL of this tree, in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
 
-Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>`, and after layout by `make pnr-<unit>`. Both are tabulated in `doc/implementation.rst`.
+Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>`, and after layout by `make pnr-<unit>`. Both are tabulated in `doc/implementation.rst`. The worst setup slack covers paths from flops, macros and input ports, and the flop-to-flop figure is given where it was measured. `cgf_itr` does not fit the machine as one flat run, so it is synthesized in three parts.
 
-| Unit | Cells | Worst setup slack |
-|---|---|---|
-| `cgf_enc` | 443,580 | +1,980 ps |
-| `cgf_txf` | 33,809 | +1,333 ps |
-| `cgf_rxa` | 54,867 | +1,843 ps |
-| `cgf_syn` | 477,956 (before the area rework) | +1,846 ps |
-| `cgf_bch` | 327,695 | +1,946 ps. One lane after global routing (`make pnr-bch_solver`, not routed to the end): +1,913 ps setup, +11.5 ps hold, worst over both corners |
-| `cgf_buf` | 913,995 (before the area rework) | +1,736 ps |
-| `cgf_itr` | 1,471,629 (hierarchical, before this tree's reductions), own logic 279,612 (`make synth-itr-own`) | not measured |
-| `cgf_rvt` | 241,052 (before the dead-pattern flag) | +1,523 ps |
-| `cgf_rs` | 391,134 | +533 ps |
-| `cgf_pm` | 30,892 | +1,179 ps |
-| `cgf_csr` | 7,737 | -698 ps (reset net to a port), +2,515 ps flop to flop. Routed (`make pnr-csr`, 10,777 cells): +900 ps setup at the slow corner, +23.3 ps hold at the fast corner, no DRC violation |
-| `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps. Routed with the current SDC (`make pnr-regen_link`, 5,509 cells and one macro): +2,126 ps setup at the slow corner, -5.1 ps hold at the fast corner on the pace ring write data into the macro (see known issues), no DRC violation |
-| `cgf_term_top` with its units as black boxes | 119,046, about 10,000 of them glue | not measured (static timing did not finish) |
+| Unit | Cells | Worst setup slack | Synthesis target |
+|---|---|---|---|
+| `cgf_enc` | 443,580 | +1,980 ps | `make synth-enc` |
+| `cgf_txf` | 33,809 | +1,333 ps | `make synth-txf` |
+| `cgf_rxa` | 54,867 | +1,843 ps | `make synth-rxa` |
+| `cgf_syn` | 477,956 (before the area rework) | +1,846 ps | `make synth-syn` |
+| `cgf_bch` | 327,695 | +1,946 ps. One lane after global routing (`make pnr-bch_solver`, not routed to the end): +1,913 ps setup, +11.5 ps hold, worst over both corners | `make synth-bch` |
+| `cgf_buf` | 913,995 (before the area rework) | +1,736 ps | `make synth-buf` |
+| `cgf_itr` own logic, `cgf_itr_state` and `cgf_itr_flip` as black boxes | 279,612, about 171,000 of them logic | +1,533 ps, +2,452 ps flop to flop | `make synth-itr-own` |
+| `cgf_itr_state` | 663,823 | +1,750 ps, +2,412 ps flop to flop | `make synth-itr_state` |
+| `cgf_itr_flip` | 594,623 | +2,041 ps, +2,578 ps flop to flop | `make synth-itr_flip` |
+| `cgf_rvt` | 296,187 | +1,361 ps, +2,309 ps flop to flop, hold -2.3 ps | `make synth-rvt` |
+| `cgf_rs` | 391,134 | +533 ps (less than the 600 ps kept for wires, see known issues), +1,322 ps flop to flop | `make synth-rs` |
+| `cgf_pm` | 30,892 | +1,179 ps | `make synth-pm` |
+| `cgf_csr` | 7,737 | -698 ps (reset net to a port), +2,515 ps flop to flop. Routed (`make pnr-csr`, 10,777 cells): +900 ps setup at the slow corner, +23.3 ps hold at the fast corner, no DRC violation | `make synth-csr` |
+| `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps. Routed with the current SDC (`make pnr-regen_link`, 5,509 cells and one macro): +2,126 ps setup at the slow corner, -5.1 ps hold at the fast corner on the pace ring write data into the macro (see known issues), no DRC violation | `make synth-regen_link` |
+| `cgf_term_top` with its units as black boxes | 119,046, about 10,000 of them glue | not measured, see known issues | `make synth` |
+| `cgf_regen_top` with its units as black boxes | not run | not measured | `make synth-regen` |
 
 ## Running
 
@@ -123,7 +126,7 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 
 - Reverting beats plain decoding at seven iterations (`make revert-table`), but not plain decoding at ten iterations. The reference letter's claim that seven iterations with reverting beat ten without is not reproduced.
 - The RTL threshold target stays 3.76e-3, the figure recorded before any RTL. The model with reverting reaches 3.79e-3. With reverting on, block 1707 fails at 3.72e-3 in the model, below the recorded figure, as it also does without reverting.
-- The dead-pattern flag is not applied to the flips of column pass 7, because no row pass follows it. Pattern 144 at 3.76e-3 is flagged although it decodes correctly (`make dead-4x4`). The timing and area of the flag in `cgf_rvt` (about 7,000 flops) are not measured, and the reference decoder of `cgf_model_test` does not implement the flag independently.
+- The dead-pattern flag is not applied to the flips of column pass 7, because no row pass follows it. Pattern 144 at 3.76e-3 is flagged although it decodes correctly (`make dead-4x4`). The area of the flag alone in `cgf_rvt` (about 7,000 flops) is not measured (the whole unit with the flag meets timing before placement, `make synth-rvt`), and the reference decoder of `cgf_model_test` does not implement the flag independently.
 - The regenerator model RS-decodes frame rows 0 to 17 of a first RS block cut by a datapath reset, where the RTL now flags them. No regenerator test covers that case.
 - The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
@@ -135,11 +138,12 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 - The CPU time of `.ci/run` sits at the budget of about 100 CPU minutes, not clearly below it. The final tree took 96.5 CPU minutes on 6 cores, and the same run spreads by about 10% from run to run (an earlier tree with one cut fewer took 111 on 6 cores and 109 on 2). About 37 of the 96.5 minutes are the simulations of the top and regenerator tests, which run at about 3 CPU seconds a block, and the tests of a commit-driven mode change must run at least 33 blocks because the switch lead is 32 to 62 blocks. The run on 8 cores was made with 6 (two were taken by another run), and the 2-core run was made on a tree before the last cut.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
-- `cgf_itr` has no slack figure. A flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds, and the static timing of `make synth-itr-own` (279,612 cells) did not finish. `cgf_itr_state` and `cgf_itr_flip` were not timed alone. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
-- The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.47 million cells, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
-- Only `cgf_csr` has been routed to the end with timing met (`make pnr-csr`, setup and hold met at both corners, no DRC violation). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-txf`, `pnr-rxa`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have no result yet. A layout run of 10,000 cells takes about 105 minutes wall with two threads on the shared machine, most of it in the router. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
+- The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
+- Only `cgf_csr` has been routed to the end with timing met (`make pnr-csr`, setup and hold met at both corners, no DRC violation). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-txf`, `pnr-rxa`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have no result yet. A layout run of 10,000 cells takes about 105 minutes wall with two threads on the shared machine, most of it in the router. `make synth` and `make synth-regen` (the tops with their units as black boxes) have no timing: the earlier static timing of `make synth` did not finish, and neither top was synthesized again after `syn/sta.tcl` was changed to time the ports in one search. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - `make pnr-regen_link` and `make pnr-pm` stopped after the clock tree with the old SDC, on hold at their input ports (-98 ps and -216 ps after hold repair reached its buffer limit, RSZ-0060). `syn/cgf.sdc` now gives the ports a minimum input delay of 250 ps, which includes the clock tree delay of the launching unit. With it `pnr-regen_link` routes with no DRC violation and +2,126 ps setup, but misses hold at the fast corner by 5.1 ps (-222 ps in all) on the write data of its pace ring macro (`fakeram7_128x64`), the path that had 0 ps before placement. `pnr-pm` has not been run again.
-- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2 ps on the record write data of `cgf_rvt`. None has been through layout yet. `cgf_enc` is too large to lay out here, the layout of `cgf_regen_link` stops before routing (its pace ring write data had +4.1 ps after placement), and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
+- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2.3 ps on the record write data of `cgf_rvt` (current RTL). None has been through layout yet. `cgf_enc` is too large to lay out here, the layout of `cgf_regen_link` stops before routing (its pace ring write data had +4.1 ps after placement), and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
+- `cgf_rs` leaves only 533 ps before placement on its worst path (`make synth-rs`, current RTL), below the roughly 600 ps kept for wires. The path runs from the port `txf_info_index` through an index decode and an XOR chain, 35 levels in all, into the encoder data `rs_enc_data` of `cgf_rs_enc`. It is not fixed in the RTL yet.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
 - The include files (`.vh`) are not in the Verible format check, and four of them differ from Verible's defaults.
