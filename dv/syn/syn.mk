@@ -106,28 +106,41 @@ pnr-%:
 	$(call orfs_run,cgf_$*,$(SYNTH_OUT)/pnr-$*,finish,$(SYNTH_PNR_MEM_KB),,$(PNR_THREADS))
 	$(PYTHON) scripts/pnr_report.py cgf_$* $(SYNTH_OUT)/pnr-$*
 
-# Gate-level check of cgf_csr in Icarus against the RTL, from the netlist of make synth-csr
-# (or a routed one through GLS_CSR_NETLIST). The netlist flops start at X.
+# Gate-level checks in Icarus, each netlist beside its RTL from X (dv/syn/gls_compare.sv).
+# cgf_csr takes the netlist of make synth-csr unless GLS_CSR_NETLIST names a routed one, and
+# cgf_regen_link takes its routed netlist, with the macro models in place of the fake RAMs.
 IVERILOG ?= iverilog
 VVP ?= vvp
 ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(wildcard $(ASAP7_CELL_DIR)/empty.v)
+ASAP7_MACRO_MODELS := $(wildcard rtl/lib/asap7/models/*.v)
 GLS_CSR_NETLIST ?= $(SYNTH_OUT)/csr/results/asap7/cgf_csr/base/1_2_yosys.v
-GLS_CSR_DIR := $(SYNTH_OUT)/gls-csr
+GLS_REGEN_LINK_NETLIST ?= $(SYNTH_OUT)/pnr-regen_link/results/asap7/cgf_regen_link/base/6_final.v
+GLS_REGEN_LINK_RTL := rtl/lib/cgf_ram_1r1w.v rtl/buf/cgf_buf_pace.v rtl/top/cgf_regen_link.v
 
-.PHONY: gls-csr
-gls-csr:
+# $(1) unit, $(2) netlist, $(3) RTL files, $(4) hint for a missing netlist
+define gls_run
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at the ORFS flow folder))
 	@test -n "$(filter %empty.v,$(ASAP7_CELL_MODELS))" -a -n "$(filter %SEQ_RVT_TT_220101.v,$(ASAP7_CELL_MODELS))" \
-	  || { echo "gls-csr: FAIL, cell models missing in $(ASAP7_CELL_DIR)"; exit 1; }
-	@test -f $(GLS_CSR_NETLIST) || { echo "gls-csr: FAIL, no netlist $(GLS_CSR_NETLIST) (make synth-csr)"; exit 1; }
-	@mkdir -p $(GLS_CSR_DIR)
-	sed -E 's/^module cgf_csr( |\()/module cgf_csr_gate\1/' $(GLS_CSR_NETLIST) > $(GLS_CSR_DIR)/cgf_csr_gate.v
-	@grep -q '^module cgf_csr_gate' $(GLS_CSR_DIR)/cgf_csr_gate.v || { echo "gls-csr: FAIL, no cgf_csr module in the netlist"; exit 1; }
-	$(IVERILOG) -g2012 -Irtl/include -s tb_gls_csr -o $(GLS_CSR_DIR)/tb_gls_csr.vvp $(ASAP7_CELL_MODELS) \
-	  $(GLS_CSR_DIR)/cgf_csr_gate.v $(CSR_RTL) dv/syn/tb_gls_csr.sv > $(GLS_CSR_DIR)/build.log 2>&1 \
-	  || { grep -v 'sorry: ifnone' $(GLS_CSR_DIR)/build.log | tail -20; echo "gls-csr: FAIL (build)"; exit 1; }
-	$(VVP) -n $(GLS_CSR_DIR)/tb_gls_csr.vvp > $(GLS_CSR_DIR)/test.log 2>&1 \
-	  || { tail -20 $(GLS_CSR_DIR)/test.log; echo "gls-csr: FAIL"; exit 1; }
-	@grep -q '^PASS' $(GLS_CSR_DIR)/test.log || { tail -20 $(GLS_CSR_DIR)/test.log; echo "gls-csr: FAIL (no PASS line)"; exit 1; }
-	@grep -E '^(PASS|ERROR)' $(GLS_CSR_DIR)/test.log
+	  || { echo "gls-$(1): FAIL, cell models missing in $(ASAP7_CELL_DIR)"; exit 1; }
+	@test -f $(2) || { echo "gls-$(1): FAIL, no netlist $(2) ($(4))"; exit 1; }
+	@mkdir -p $(SYNTH_OUT)/gls-$(1)
+	sed -E 's/^module cgf_$(1)( |\()/module cgf_$(1)_gate\1/' $(2) > $(SYNTH_OUT)/gls-$(1)/cgf_$(1)_gate.v
+	@grep -q '^module cgf_$(1)_gate' $(SYNTH_OUT)/gls-$(1)/cgf_$(1)_gate.v \
+	  || { echo "gls-$(1): FAIL, no cgf_$(1) module in the netlist"; exit 1; }
+	$(IVERILOG) -g2012 -Irtl/include -s tb_gls_$(1) -o $(SYNTH_OUT)/gls-$(1)/tb_gls_$(1).vvp $(ASAP7_CELL_MODELS) \
+	  $(ASAP7_MACRO_MODELS) $(SYNTH_OUT)/gls-$(1)/cgf_$(1)_gate.v $(3) dv/syn/gls_compare.sv dv/syn/tb_gls_$(1).sv \
+	  > $(SYNTH_OUT)/gls-$(1)/build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(SYNTH_OUT)/gls-$(1)/build.log | tail -20; echo "gls-$(1): FAIL (build)"; exit 1; }
+	$(VVP) -n $(SYNTH_OUT)/gls-$(1)/tb_gls_$(1).vvp > $(SYNTH_OUT)/gls-$(1)/test.log 2>&1 \
+	  || { tail -20 $(SYNTH_OUT)/gls-$(1)/test.log; echo "gls-$(1): FAIL"; exit 1; }
+	@grep -q '^PASS' $(SYNTH_OUT)/gls-$(1)/test.log || { tail -20 $(SYNTH_OUT)/gls-$(1)/test.log; echo "gls-$(1): FAIL (no PASS line)"; exit 1; }
+	@grep -E '^(PASS|ERROR)' $(SYNTH_OUT)/gls-$(1)/test.log
+endef
+
+.PHONY: gls-csr gls-regen_link
+gls-csr:
+	$(call gls_run,csr,$(GLS_CSR_NETLIST),$(CSR_RTL),make synth-csr)
+
+gls-regen_link:
+	$(call gls_run,regen_link,$(GLS_REGEN_LINK_NETLIST),$(GLS_REGEN_LINK_RTL),make pnr-regen_link)

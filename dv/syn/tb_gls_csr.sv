@@ -61,15 +61,10 @@ module tb_gls_csr;
   wire [OUT_W-1:0] gate_out;
   wire [OUT_W-1:0] rtl_out;
 
-  integer errors = 0;
-  integer compares = 0;
-  integer cycle = 0;
   integer seed = 7;
   reg checking = 1'b0;
 
   always #5 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
 
   // Both copies see the same ports
   cgf_csr_gate u_gate (
@@ -186,38 +181,21 @@ module tb_gls_csr;
       .pm_latched(pm_latched)
   );
 
-  task fail(input [8*64-1:0] what);
-    begin
-      errors = errors + 1;
-      if (errors <= 20) $display("ERROR: %0s (cycle %0d)", what, cycle);
-    end
-  endtask
+  gls_compare #(
+      .WIDTH(OUT_W)
+  ) u_check (
+      .clk(clk),
+      .checking(checking),
+      .gate_out(gate_out),
+      .rtl_out(rtl_out)
+  );
 
-  // Lockstep compare just before each rising edge. Every netlist output except prdata must
-  // be known, and must equal the RTL wherever the RTL is known. prdata counts on reads only.
-  integer bit_index;
+  // prdata counts on reads only
   always @(negedge clk) begin
     #4;
-    if (checking) begin
-      compares = compares + 1;
-      if (^gate_out === 1'bx) fail("netlist output unknown");
-      for (bit_index = 0; bit_index < OUT_W; bit_index = bit_index + 1) begin
-        if ((rtl_out[bit_index] === 1'b0 || rtl_out[bit_index] === 1'b1) &&
-            gate_out[bit_index] !== rtl_out[bit_index]) begin
-          if (errors < 20)
-            $display(
-                "ERROR: output bit %0d netlist %b RTL %b",
-                bit_index,
-                gate_out[bit_index],
-                rtl_out[bit_index]
-            );
-          errors = errors + 1;
-        end
-      end
-      if (psel && penable && !pwrite && gate_out[0] === 1'b1) begin
-        if (^gate_prdata === 1'bx) fail("prdata unknown on a read");
-        if (gate_prdata !== rtl_prdata) fail("prdata differs from the RTL");
-      end
+    if (checking && psel && penable && !pwrite && gate_out[0] === 1'b1) begin
+      if (^gate_prdata === 1'bx) u_check.fail("prdata unknown on a read");
+      if (gate_prdata !== rtl_prdata) u_check.fail("prdata differs from the RTL");
     end
   end
 
@@ -249,7 +227,7 @@ module tb_gls_csr;
       apb(1'b0, addr, 32'd0, 4'd0);
       if (read_data !== want) begin
         $display("ERROR: 0x%03x reads 0x%08x, expected 0x%08x", addr, read_data, want);
-        errors = errors + 1;
+        u_check.fail("register read");
       end
     end
   endtask
@@ -358,12 +336,12 @@ module tb_gls_csr;
     apb(1'b1, INT_ENABLE, 32'h0000_0002, 4'hF);
     sts_lof = 1'b1;
     repeat (4) @(negedge clk);
-    if (gate_out[2] !== 1'b1) fail("irq low with LOF raised and enabled");
+    if (gate_out[2] !== 1'b1) u_check.fail("irq low with LOF raised and enabled");
     sts_lof = 1'b0;
     expect_read(INT_STATUS, 32'h0000_0002);
     apb(1'b1, INT_STATUS, 32'h0000_0002, 4'hF);
     repeat (2) @(negedge clk);
-    if (gate_out[2] !== 1'b0) fail("irq high after the LOF clear");
+    if (gate_out[2] !== 1'b0) u_check.fail("irq high after the LOF clear");
 
     // Random traffic, with each reset pulsed alone and then both together
     for (transfer = 0; transfer < TRANSFERS; transfer = transfer + 1) begin
@@ -382,10 +360,7 @@ module tb_gls_csr;
       end
     end
 
-    if (compares == 0) fail("no compares");
-    if (errors == 0) $display("PASS: gls csr (%0d cycles, %0d compares)", cycle, compares);
-    else $display("FAIL: gls csr (%0d errors)", errors);
-    $finish;
+    u_check.finish_run("csr");
   end
 
 endmodule
