@@ -44,9 +44,9 @@ and routing.
    * - ``make pnr-<unit>``, ``make pnr-<unit>-small``
      - The stock ORFS flow to a routed block (``finish``) for one module, then
        ``scripts/pnr_report.py`` on its reports.
-   * - ``make gls-csr``
-     - The netlist of ``cgf_csr`` in Icarus Verilog beside the RTL, from X (see the
-       gate-level section).
+   * - ``make gls-csr``, ``make gls-regen_link``
+     - The netlist of ``cgf_csr`` or ``cgf_regen_link`` in Icarus Verilog beside the RTL,
+       from X (see the gate-level section).
    * - ``make test-asap7-ram``
      - The RAM wrappers for ASAP7 with the macro models against a reference array. This one
        is part of ``make test``.
@@ -387,58 +387,94 @@ report or a section is missing, and also when the block misses setup or hold at 
 corner or has a DRC violation. Power is the vectorless estimate of OpenSTA at its default
 activity.
 
-Each layout run here used two threads (``PNR_THREADS=2``) beside one other layout run, on a
-machine shared with testbench builds (load average 13 to 20 on 8 cores). Under that load the
-router is the slow step. The units are laid out smallest first: ``cgf_csr``,
-``cgf_regen_link``, ``cgf_pm``, ``cgf_txf`` and ``cgf_rxa`` in one chain, and beside it one
-solver lane (``pnr-bch_solver``), ``pnr-rs_kes``, ``pnr-rs_chien`` and the reduced builds of
-``cgf_itr``, ``cgf_rvt`` and ``cgf_buf`` (``pnr-itr-small`` and so on).
+Every net of a routed block is routed, because the flow stops otherwise. A unit passes when
+``scripts/pnr_report.py`` accepts it: setup and hold slack of at least 0 ps at the slow
+(``WC``) and the fast (``BC``) corner and no router DRC violation.
 
-``cgf_csr`` is the first unit routed to the end, and ``scripts/pnr_report.py`` read its
-reports without a missing section. Every net is routed (the flow stops otherwise), and the
-router left no DRC violation and no antenna violation.
+Hold margin
+~~~~~~~~~~~
 
-.. list-table:: ``cgf_csr`` after routing (``make pnr-csr``)
+The flow repairs hold twice before the router runs, after the clock tree with wires
+estimated from placement and after global routing with wires estimated from the global
+routes. The final report then times the routes that OpenRCX extracts, and in
+``cgf_regen_link`` that moved the pace ring write data (``buf_pace_pack_q`` into the
+``fakeregfile_128x64`` macro) by about 12 to 14 ps towards a violation. With the ORFS
+default of no margin the repair saw that check at +7 ps and left it alone, and the routed
+block missed hold at the fast corner by 5.1 ps (-222 ps in all). ``syn/config.mk`` therefore
+sets ``HOLD_SLACK_MARGIN`` to 20 ps for every unit, so both repair steps lift hold to +20 ps
+and the extracted routes still leave a positive slack. The slack in the reports is measured
+against 0 as before. The setting does not touch the clock or the port delays. In
+``cgf_regen_link`` it cost 80 hold buffers after the clock tree and 18 after global routing.
+
+Routed units
+~~~~~~~~~~~~
+
+The layout runs of this tree went one at a time with four threads (``PNR_THREADS=4``), and
+with 10 GB (``SYNTH_PNR_MEM_KB=10000000``) for units under 20,000 cells, on a machine shared
+with other builds (load average 13 to 23 on 8 cores). ``cgf_csr`` was routed earlier, with
+two threads, the SDC of that time (50 ps minimum input delay) and no hold margin. Cells
+include tap, tie and repair cells but no fill.
+
+.. list-table:: Routed units
    :header-rows: 1
-   :widths: 50 50
+   :widths: 16 8 10 10 9 11 11 7 10 8
 
-   * - Figure
-     - Value
-   * - Cells (with tap, tie and repair cells, no fill)
+   * - Unit (command)
+     - Cells
+     - Macros
+     - Core area (um2)
+     - Utilization
+     - Setup WNS, TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC
+     - Power at WC, BC (mW)
+     - Wall time (min)
+   * - ``cgf_csr`` (``make pnr-csr``)
      - 10,777
-   * - Macros
      - 0
-   * - Core area
-     - 2,668 um2
-   * - Utilization
+     - 2,668
      - 47.4%
-   * - Setup WNS and TNS, slow corner
-     - +900 ps, 0 ps
-   * - Hold WNS, fast corner
-     - +23.3 ps
-   * - Setup WNS at the fast corner, hold WNS at the slow corner
-     - +1,404 ps, +26.4 ps
-   * - Router DRC violations
+     - +900, 0
+     - +23.3
      - 0
-   * - Power, slow and fast corner
-     - 0.94 mW and 1.49 mW
-   * - Run time, synthesis to ``finish``
-     - 106 minutes wall, 60 CPU minutes, 6.7 GB peak
+     - 0.94, 1.49
+     - 106
+   * - ``cgf_regen_link`` (``make pnr-regen_link``)
+     - 5,607
+     - 1
+     - 2,530
+     - 46.1%
+     - +2,128, 0
+     - +6.2
+     - 0
+     - 3.12, 3.87
+     - 28
 
-The worst setup check at the slow corner is the recovery check of the error injection mask
-flops (``csr_inj_mask_q``) against the register-side reset, which comes from the flop
-``u_rst.rst_reg_out_q`` through the buffered reset tree. The worst hold check at the fast
-corner is the removal check on the same flops. ``syn/pnr_corners.tcl`` names such a path from the clock buffer
-``clkbuf_0_clk`` because the path starts on the clock tree. The both-resets path that failed
-by 698 ps before placement (``csr_both_rst_n``) is buffered by the placement repair and no
-longer limits the unit. On the way, the clock tree left hold only just met (+0.07 ps after
-262 hold buffers), global routing gave +13 ps, and the router needed seven passes (2,177,
-196, 80, 3, 2, 2 and then 0 violations), about 95 minutes of the run time. The routed netlist
-(``6_final.v``) passes ``make gls-csr``.
+The worst setup check of ``cgf_csr`` at the slow corner is the recovery check of the error
+injection mask flops (``csr_inj_mask_q``) against the register-side reset, which comes from
+the flop ``u_rst.rst_reg_out_q`` through the buffered reset tree. The worst hold check at the
+fast corner is the removal check on the same flops. ``syn/pnr_corners.tcl`` names such a
+path from the clock buffer ``clkbuf_0_clk`` because the path starts on the clock tree. The
+both-resets path that failed by 698 ps before placement (``csr_both_rst_n``) is buffered by
+the placement repair and no longer limits the unit. Its setup at the fast corner is
++1,404 ps and its hold at the slow corner +26.4 ps. The router needed seven passes (2,177,
+196, 80, 3, 2, 2 and then 0 violations), about 95 minutes of the run time, with a peak of
+6.7 GB. The routed netlist (``6_final.v``) passes ``make gls-csr``.
 
-The solver lane has not come out of the router. The figures below are the ORFS metrics of
-each stage (``logs/asap7/cgf_bch_solver/base/*.json``), where slack is the worst over both
-corners, with wires estimated from placement and then from global routing.
+In ``cgf_regen_link`` the worst setup path runs from the port ``core_info_sof`` into the
+frame start queue (``rgn_tag_q``), and the worst hold check at the fast corner is still the
+pace ring write data into the macro, now at +6.2 ps. Setup at the fast corner is +2,340 ps
+and hold at the slow corner +72.5 ps. The router went from 919 violations after its first
+pass to 40, 13 and 0, in 18 of the 28 minutes, with a peak of 3.0 GB. The routed netlist
+passes ``make gls-regen_link``.
+
+Solver lane
+~~~~~~~~~~~
+
+An earlier run of one ``cgf_bch`` solver lane (``make pnr-bch_solver``) did not come out of
+the router. The figures below are the ORFS metrics of each stage
+(``logs/asap7/cgf_bch_solver/base/*.json``), where slack is the worst over both corners,
+with wires estimated from placement and then from global routing.
 
 .. list-table:: ``cgf_bch_solver``, one solver lane, through the layout stages (``make pnr-bch_solver``)
    :header-rows: 1
@@ -467,44 +503,26 @@ corners, with wires estimated from placement and then from global routing.
 
 The lane has no macro, its core is 5,485 um2, and the ORFS power estimate after global
 routing is 11.7 mW. Its worst setup path runs from ``sol_in_syn`` into ``bch_p_s1`` and its
-worst hold path from ``sol_in_len`` into ``bch_len_s1``, both from ports. It reached global
-routing in 16 minutes. The router left 10,676 violations after its first pass (38 minutes)
-and 2,486 after the second (45 minutes), and the run was stopped 30% into the third pass,
-about 110 minutes after it started, because the time set aside for it was up. There is no
-routed figure for it.
+worst hold path from ``sol_in_len`` into ``bch_len_s1``, both from ports. The router left
+10,676 violations after its first pass and 2,486 after the second, and the run was stopped
+in the third pass. For the next run ``syn/config.mk`` gives the lane alone a core
+utilization of 30% and a placement density of 0.4, so that its cells are spread evenly over
+a larger core.
 
-Hold is repaired with the ORFS default of no margin, so both units leave the clock tree with
-hold only just met. In ``cgf_csr`` the extracted routes then gave +23 ps, so no margin
-(``HOLD_SLACK_MARGIN``) was needed there.
+Earlier runs
+~~~~~~~~~~~~
 
-The four hold checks that sat at 0 ps or less before placement (the parity ring read address
-in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf``, ``core_rx_valid`` into the
-pace ring in ``cgf_regen_link`` and the record write data in ``cgf_rvt``) have not been
-through layout. The reduced builds of ``cgf_buf`` and ``cgf_rvt`` were not started, nor were
-``pnr-rs_kes``, ``pnr-rs_chien`` and ``pnr-itr-small``.
-
-``make pnr-regen_link`` stopped in the clock tree stage. After placement its worst hold
-check was +4.1 ps, on the pace ring write data (``buf_pace_pack_q`` into the macro). After
-the clock tree was built, 616 endpoints missed hold by up to 152 ps, nearly all of them the
-512 flops of ``rgn_data_s1``, which take the port ``buf_out_data`` straight in. Hold repair
-put in 1,105 buffers, brought the worst check to -98 ps and then stopped at its buffer limit
-(RSZ-0060), which ends the flow. The 50 ps minimum input delay of ``syn/cgf.sdc`` is most
-likely measured against the ideal clock there, while the capture flops sit behind the
-clock tree, so every port-to-flop path loses the insertion delay. ``cgf_csr`` repaired the
-same kind of path with 262 buffers. ``make pnr-pm`` stopped the same way, at -216 ps after
-7,185 hold buffers, on the ``pm_info_zeros_s1`` and ``pm_rs_*`` flops behind its input ports.
-
-The SDC now gives every port a minimum input delay of 250 ps, the 200 ps that we take for the
-insertion delay of the launching unit's clock tree at the fast corner plus 50 ps of clock to
-output. The launching flops of a neighbouring unit hang on the same balanced tree as ours, so
-an input cannot change before that. With it, ``make pnr-regen_link`` found no hold violation
-at the clock tree stage and was routed to the end: 5,509 cells and one macro, a core of
-2,530 um2 at 45.8% utilization, +2,126 ps setup at the slow corner (to ``rgn_tag_q`` from the
-port ``core_info_sof``), no router DRC violation, 3.1 mW at the slow corner and 3.9 mW at the
-fast one, in 37 minutes wall. It misses hold at the fast corner by 5.1 ps (-222 ps in all) on
-the write data of the pace ring macro, the path that had 0 ps before placement, so
-``scripts/pnr_report.py`` fails the run. ``cgf_csr`` was routed with the old SDC, and
-``pnr-pm`` has not been run again.
+With the first SDC, whose minimum input delay of 50 ps was measured against the ideal clock,
+``make pnr-regen_link`` and ``make pnr-pm`` stopped at hold repair after the clock tree. The
+capture flops sit behind the clock tree, so every port-to-flop path lost the insertion
+delay. In ``cgf_regen_link`` 616 endpoints missed hold by up to 152 ps, nearly all of them
+the 512 flops of ``rgn_data_s1`` behind the port ``buf_out_data``, and repair stopped at its
+buffer limit (RSZ-0060) at -98 ps after 1,105 buffers. ``cgf_pm`` stopped the same way at
+-216 ps after 7,185 buffers, on the ``pm_info_zeros_s1`` and ``pm_rs_*`` flops. The SDC now
+gives every input a minimum delay of 250 ps, the 200 ps that we take for the insertion delay
+of the launching unit's clock tree at the fast corner plus 50 ps of clock to output. The
+launching flops of a neighbouring unit hang on the same balanced tree as ours, so an input
+cannot change before that.
 
 .. list-table:: Units that are not laid out at full size
    :header-rows: 1
@@ -561,9 +579,27 @@ address decode stayed X on the first read of ``ID``.
 It passes on the netlist of ``make synth-csr`` and on the routed netlist of ``make pnr-csr``,
 in one to two minutes each. The cell models give the flops no delay, so this is a check of
 function and reset only.
-It was also run with two faults put into a copy of the netlist by hand (the inverter on
-``irq`` swapped for a buffer, and the reset pin of the ``csr_loop_line`` flop tied high),
-and it failed on both.
+It was also run with two faults put into a copy of the netlist (the inverter on ``irq``
+swapped for a buffer, and the reset pin of the ``csr_loop_line`` flop tied high), and it
+failed on both.
+
+The lockstep compare lives in ``dv/syn/gls_compare.sv`` and is shared by every gate-level
+testbench. Each unit has its own ``dv/syn/tb_gls_<unit>.sv`` with the two instances and the
+stimulus, and ``make gls-<unit>`` builds it the same way, with the macro models of
+``rtl/lib/asap7/models`` beside the cell models.
+
+``make gls-regen_link`` runs the routed netlist of ``make pnr-regen_link`` (or the one named
+by ``GLS_REGEN_LINK_NETLIST``) against the RTL, which takes the behavioral
+``rtl/lib/cgf_ram_1r1w.v`` for its pace ring while the netlist has the ``fakeregfile_128x64``
+model. Every output must be known from the third cycle of reset on and equal to the RTL
+wherever the RTL is known. The stimulus is random on every input, with one rule: a frame
+start is read out only after it was written into the queue, as in the core, because an
+unwritten queue entry is X in both copies. Two runs of 7,318 cycles, each longer than the
+5,818-cycle pace delay, are separated by a reset, so the pace ring returns its requests
+before and after a reset. The test also fails when no transmit request or no frame start
+comes out of the netlist. It passes on the routed netlist (14,649 cycles, 2,239 transmit
+requests and 852 frame starts), in about a minute. With ``rgn_rs`` inverted in a copy of
+the RTL standing in for the netlist, it failed.
 
 Reduced build
 -------------

@@ -36,6 +36,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Per-corner figures for scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(CGF_ROOT)/syn/pnr_corners.tcl
 
+# Hold repair runs at CTS on placement estimates and after global routing on its estimates, but
+# the final report times the OpenRCX extraction of the real routes. That shift left about -5 ps
+# on the pace-ring macro write data in cgf_regen_link, so every unit is repaired to a 20 ps
+# hold margin instead of 0. The reported slack is still taken against 0.
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# At 40% and 0.6 the router left 2,486 violations in the solver lane after two passes, so the
+# lane gets a larger core and its cells are spread evenly over it.
+ifeq ($(CGF_TOP),cgf_bch_solver)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.40
+endif

@@ -93,6 +93,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
 | `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` | `make gls-csr` |
+| Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the netlist of `make pnr-regen_link` (14,649 cycles, 2,239 transmit requests) | `make gls-regen_link` |
 | `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 96.5 CPU minutes and 17.8 minutes wall on 6 cores (`taskset -c 2-7`, tree of ef8d16d). On 2 cores (`taskset -c 0,1`) 55.3 minutes wall and 109 CPU minutes, on the tree of 3eae3f0, before the last cut of the unit builds | `.ci/run` |
 
 `make top-2000` was run again on the final RTL of this tree, in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
@@ -115,9 +116,16 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps. Routed with the current SDC (`make pnr-regen_link`, 5,509 cells and one macro): +2,126 ps setup at the slow corner, -5.1 ps hold at the fast corner on the pace ring write data into the macro (see known issues), no DRC violation |
 | `cgf_term_top` with its units as black boxes | 119,046, about 10,000 of them glue | not measured (static timing did not finish) |
 
+Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<unit>`). The target for every unit is setup and hold slack of at least 0 ps at the slow and the fast corner, with every net routed and no router DRC violation. `syn/config.mk` repairs hold to a 20 ps margin, because the extracted routes move hold by up to about 14 ps against the estimates the repair works on.
+
+| Unit | Cells | Setup WNS, slow corner | Hold WNS, fast corner | Router DRC | Command |
+|---|---|---|---|---|---|
+| `cgf_csr` (earlier SDC, no hold margin) | 10,777 | +900 ps | +23.3 ps | 0 | `make pnr-csr` |
+| `cgf_regen_link` (one `fakeregfile_128x64`) | 5,607 | +2,128 ps | +6.2 ps | 0 | `make pnr-regen_link` |
+
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make coverage`, `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>` and `make gls-csr` run outside CI.
+The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make coverage`, `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>`, `make gls-csr` and `make gls-regen_link` run outside CI.
 
 ## Known issues
 
@@ -137,9 +145,9 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` has no slack figure. A flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds, and the static timing of `make synth-itr-own` (279,612 cells) did not finish. `cgf_itr_state` and `cgf_itr_flip` were not timed alone. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.47 million cells, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
-- Only `cgf_csr` has been routed to the end with timing met (`make pnr-csr`, setup and hold met at both corners, no DRC violation). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-txf`, `pnr-rxa`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have no result yet. A layout run of 10,000 cells takes about 105 minutes wall with two threads on the shared machine, most of it in the router. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
-- `make pnr-regen_link` and `make pnr-pm` stopped after the clock tree with the old SDC, on hold at their input ports (-98 ps and -216 ps after hold repair reached its buffer limit, RSZ-0060). `syn/cgf.sdc` now gives the ports a minimum input delay of 250 ps, which includes the clock tree delay of the launching unit. With it `pnr-regen_link` routes with no DRC violation and +2,126 ps setup, but misses hold at the fast corner by 5.1 ps (-222 ps in all) on the write data of its pace ring macro (`fakeram7_128x64`), the path that had 0 ps before placement. `pnr-pm` has not been run again.
-- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2 ps on the record write data of `cgf_rvt`. None has been through layout yet. `cgf_enc` is too large to lay out here, the layout of `cgf_regen_link` stops before routing (its pace ring write data had +4.1 ps after placement), and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
+- `cgf_csr` and `cgf_regen_link` are routed with timing met (`make pnr-csr`, `make pnr-regen_link`). `cgf_csr` was routed with the earlier SDC and no hold margin and has not been run again. The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-pm`, `pnr-txf`, `pnr-rxa`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have no result yet. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
+- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2 ps on the record write data of `cgf_rvt`. Only the one in `cgf_regen_link` has been through layout, where it is met. `cgf_enc` is too large to lay out here, and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
 - The include files (`.vh`) are not in the Verible format check, and four of them differ from Verible's defaults.
