@@ -449,12 +449,23 @@ include tap, tie and repair cells but no fill.
      - 0
      - 3.12, 3.87
      - 28
+   * - ``cgf_pm`` (``make pnr-pm``)
+     - 40,055
+     - 0
+     - 11,752
+     - 46.1%
+     - +1,225, 0
+     - +28.8
+     - 0
+     - 9.83, 16.10
+     - 93
 
 The worst setup check of ``cgf_csr`` at the slow corner is the recovery check of the error
 injection mask flops (``csr_inj_mask_q``) against the register-side reset, which comes from
 the flop ``u_rst.rst_reg_out_q`` through the buffered reset tree. The worst hold check at the
-fast corner is the removal check on the same flops. ``syn/pnr_corners.tcl`` names such a
-path from the clock buffer ``clkbuf_0_clk`` because the path starts on the clock tree. The
+fast corner is the removal check on the same flops. Its report named such a path from the
+clock buffer ``clkbuf_0_clk``, because the path starts on the clock tree, and
+``syn/pnr_corners.tcl`` now names the startpoint of the path instead. The
 both-resets path that failed by 698 ps before placement (``csr_both_rst_n``) is buffered by
 the placement repair and no longer limits the unit. Its setup at the fast corner is
 +1,404 ps and its hold at the slow corner +26.4 ps. The router needed seven passes (2,177,
@@ -467,6 +478,17 @@ pace ring write data into the macro, now at +6.2 ps. Setup at the fast corner is
 and hold at the slow corner +72.5 ps. The router went from 919 violations after its first
 pass to 40, 13 and 0, in 18 of the 28 minutes, with a peak of 3.0 GB. The routed netlist
 passes ``make gls-regen_link``.
+
+``cgf_pm`` grew from 30,892 cells after synthesis to 40,055, most of the growth being the
+4,144 hold buffers that the repair after the clock tree put in. Before that repair 2,128
+endpoints were below the 20 ps margin, the worst at -43.5 ps, nearly all of them in the
+``u_rs.pm_rs_fields_s`` shift register and the flops behind the input ports. After global
+routing the worst hold was +29.5 ps and no further repair was needed. The worst setup path
+at the slow corner runs from ``pm_blk_decoded_q`` to ``pm_close_sf_q``, and the worst hold
+check at the fast corner is flop to flop inside ``u_rs.pm_rs_fields_s``. Setup at the fast
+corner is +1,957 ps and hold at the slow corner +61.6 ps. The router went from 5,737
+violations to 450, 98, 3, 3 and 0 in 63 of the 93 minutes, with a peak of 11.3 GB, which
+is above the 10 GB that suits the other units.
 
 Solver lane
 ~~~~~~~~~~~

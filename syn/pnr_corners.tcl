@@ -4,11 +4,7 @@ proc corner_path {min_max corner} {
   if {$path_end eq ""} {
     return "none"
   }
-  set pins [lreverse [[$path_end path] pins]]
-  set start [get_full_name [lindex $pins 0]]
-  if {[llength $pins] > 1 && $start eq "clk"} {
-    set start [get_full_name [lindex $pins 1]]
-  }
+  set start [get_full_name [get_property $path_end startpoint]]
   return "$start -> [get_full_name [$path_end pin]]"
 }
 
