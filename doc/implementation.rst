@@ -459,6 +459,16 @@ include tap, tie and repair cells but no fill.
      - 0
      - 9.83, 16.10
      - 93
+   * - ``cgf_rs_kes`` (``make pnr-rs_kes``)
+     - 6,246
+     - 0
+     - 1,920
+     - 40.8%
+     - +2,032, 0
+     - +48.7
+     - 0
+     - 2.50, 4.20
+     - 14
 
 The worst setup check of ``cgf_csr`` at the slow corner is the recovery check of the error
 injection mask flops (``csr_inj_mask_q``) against the register-side reset, which comes from
@@ -489,6 +499,12 @@ check at the fast corner is flop to flop inside ``u_rs.pm_rs_fields_s``. Setup a
 corner is +1,957 ps and hold at the slow corner +61.6 ps. The router went from 5,737
 violations to 450, 98, 3, 3 and 0 in 63 of the 93 minutes, with a peak of 11.3 GB, which
 is above the 10 GB that suits the other units.
+
+The RS key equation solver (``cgf_rs_kes``, one of the solvers of ``cgf_rs``) needed no hold
+buffers at all. Its worst setup path runs from the port ``rs_kes_load`` into ``kes_window``
+and its worst hold check is flop to flop in ``kes_queue``. Setup at the fast corner is
++2,283 ps and hold at the slow corner +101.5 ps. The router went from 748 violations to 66,
+18 and 0 in 9 of the 14 minutes, with a peak of 3.1 GB.
 
 Solver lane
 ~~~~~~~~~~~
