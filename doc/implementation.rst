@@ -411,7 +411,7 @@ Routed units
 
 The layout runs of this tree went one at a time with four threads (``PNR_THREADS=4``), and
 with 10 GB (``SYNTH_PNR_MEM_KB=10000000``) for units under 20,000 cells, on a machine shared
-with other builds (load average 13 to 23 on 8 cores). ``cgf_csr`` was routed earlier, with
+with other builds (load average 13 to 29 on 8 cores). ``cgf_csr`` was routed earlier, with
 two threads, the SDC of that time (50 ps minimum input delay) and no hold margin. Cells
 include tap, tie and repair cells but no fill.
 
@@ -469,6 +469,16 @@ include tap, tie and repair cells but no fill.
      - 0
      - 2.50, 4.20
      - 14
+   * - ``cgf_rs_chien`` (``make pnr-rs_chien``)
+     - 8,370
+     - 0
+     - 2,528
+     - 41.4%
+     - +973, 0
+     - +49.7
+     - 0
+     - 5.57, 9.22
+     - 22
 
 The worst setup check of ``cgf_csr`` at the slow corner is the recovery check of the error
 injection mask flops (``csr_inj_mask_q``) against the register-side reset, which comes from
@@ -505,6 +515,12 @@ buffers at all. Its worst setup path runs from the port ``rs_kes_load`` into ``k
 and its worst hold check is flop to flop in ``kes_queue``. Setup at the fast corner is
 +2,283 ps and hold at the slow corner +101.5 ps. The router went from 748 violations to 66,
 18 and 0 in 9 of the 14 minutes, with a peak of 3.1 GB.
+
+The RS Chien search (``cgf_rs_chien``) needed no hold buffers either. Its worst setup path
+runs from the port ``rs_forney_entry`` into ``ch_ones`` and its worst hold check is a
+``ch_ones`` flop feeding itself. Setup at the fast corner is +1,819 ps and hold at the slow
+corner +100 ps. The router went from 2,097 violations to 324, 240, 26 and 0 in 15 of the 22
+minutes, with a peak of 3.6 GB.
 
 Solver lane
 ~~~~~~~~~~~
@@ -1010,21 +1026,21 @@ both the design and the model), ``dead-pattern``, ``lof-mid-block``, ``pm-random
 Not yet run
 -----------
 
-Only ``cgf_csr`` has been routed to the end with timing met. The solver lane was stopped in detailed routing,
-``cgf_regen_link`` and ``cgf_pm`` stopped at hold repair after the clock tree with the old
-SDC (``cgf_regen_link`` was routed with the new one and misses hold by 5.1 ps at its pace ring macro), and the
-layout runs of ``cgf_txf``, ``cgf_rxa``,
-``cgf_rs_kes``, ``cgf_rs_chien`` and the reduced builds of ``cgf_itr``, ``cgf_rvt`` and
-``cgf_buf`` are still to finish or to run. ``cgf_itr`` has no slack figure.
+``cgf_csr``, ``cgf_regen_link``, ``cgf_pm``, ``cgf_rs_kes`` and ``cgf_rs_chien`` are routed
+with timing met. The solver lane has not been run again with its larger core, and
+the layout runs of ``cgf_txf``, ``cgf_rxa`` and the reduced builds of ``cgf_itr``, ``cgf_rvt``
+and ``cgf_buf`` have not been started. ``cgf_csr`` has not been routed again with the current
+SDC and hold margin. ``cgf_itr`` has no slack figure.
 ``make synth-itr-own`` mapped the scheduler's own logic in 78 minutes on the shared machine,
 to 279,612 cells with 10,132 flops. Of these 132,119 are BUFx2 cells on wires that run
 straight between the pins of the two black boxes, which leaves about 147,000 cells of logic.
 Its static timing, on a netlist of 221,936 port bits, did not finish in the time left. The
 parts ``make synth-itr_state`` and ``make synth-itr_flip`` have not been run.
 ``make synth-rvt`` and ``make synth-rs`` have not been run on the current RTL, and neither
-has ``make synth-regen``. The hold checks that sat at 0 ps or less before placement (the parity
-ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf``,
-``core_rx_valid`` into the pace ring in ``cgf_regen_link`` and the record write data in
-``cgf_rvt``) have not been through a layout run. ``cgf_enc`` is too large to lay out here.
-The gate-level check covers ``cgf_csr`` only, so no netlist with the macro models has been
-simulated.
+has ``make synth-regen``. Of the hold checks that sat at 0 ps or less before placement, only
+``core_rx_valid`` into the pace ring of ``cgf_regen_link`` has been through layout. The parity
+ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the
+record write data in ``cgf_rvt`` have not. ``cgf_enc`` is too large to lay out here. The
+gate-level check covers ``cgf_csr`` and ``cgf_regen_link``, and ``make gls-csr`` was run
+again after the compare moved into ``dv/syn/gls_compare.sv`` on the netlist of
+``make synth-csr`` only.

@@ -124,6 +124,7 @@ Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<un
 | `cgf_regen_link` (one `fakeregfile_128x64`) | 5,607 | +2,128 ps | +6.2 ps | 0 | `make pnr-regen_link` |
 | `cgf_pm` | 40,055 | +1,225 ps | +28.8 ps | 0 | `make pnr-pm` |
 | `cgf_rs_kes` | 6,246 | +2,032 ps | +48.7 ps | 0 | `make pnr-rs_kes` |
+| `cgf_rs_chien` | 8,370 | +973 ps | +49.7 ps | 0 | `make pnr-rs_chien` |
 
 ## Running
 
@@ -147,7 +148,7 @@ The test command is `make ci`, which runs `lint`, `test`, `elab` and `formal` an
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` has no slack figure. A flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds, and the static timing of `make synth-itr-own` (279,612 cells) did not finish. `cgf_itr_state` and `cgf_itr_flip` were not timed alone. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.47 million cells, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
-- `cgf_csr`, `cgf_regen_link`, `cgf_pm` and the RS key equation solver are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`). `cgf_csr` was routed with the earlier SDC and no hold margin and has not been run again. The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-txf`, `pnr-rxa`, `pnr-rs_chien`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have no result yet. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). `cgf_csr` was routed with the earlier SDC and no hold margin and has not been run again. The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass, and `pnr-txf`, `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. The solver lane has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `make synth-regen`, `make synth-rvt` and `make synth-rs` were not run on the current RTL, and the static timing of `make synth` (the terminal top with its units as black boxes) did not finish. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2 ps on the record write data of `cgf_rvt`. Only the one in `cgf_regen_link` has been through layout, where it is met. `cgf_enc` is too large to lay out here, and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
