@@ -398,9 +398,10 @@ The flow repairs hold twice before the router runs, after the clock tree with wi
 estimated from placement and after global routing with wires estimated from the global
 routes. The final report then times the routes that OpenRCX extracts, and in
 ``cgf_regen_link`` that moved the pace ring write data (``buf_pace_pack_q`` into the
-``fakeregfile_128x64`` macro) by about 12 to 14 ps towards a violation. With the ORFS
-default of no margin the repair saw that check at +7 ps and left it alone, and the routed
-block missed hold at the fast corner by 5.1 ps (-222 ps in all). ``syn/config.mk`` therefore
+``fakeregfile_128x64`` macro) by about 12 to 14 ps towards a violation. The check
+stands at about +7 ps after the clock tree, so with the ORFS default of no margin the repair
+left it alone, and the routed block missed hold at the fast corner by 5.1 ps (-222 ps in
+all). ``syn/config.mk`` therefore
 sets ``HOLD_SLACK_MARGIN`` to 20 ps for every unit, so both repair steps lift hold to +20 ps
 and the extracted routes still leave a positive slack. The slack in the reports is measured
 against 0 as before. The setting does not touch the clock or the port delays. In
