@@ -468,6 +468,10 @@ cgf_csr
      - In Icarus, the ASAP7 netlist of ``make synth-csr`` (or a routed one given as ``GLS_CSR_NETLIST``) with the platform's RVT cell models, every flop starting at X, beside the RTL on the same ports. From the third cycle of the first reset on, every output but ``prdata`` is known in every cycle and equals the RTL wherever the RTL is known, and ``prdata`` is known and equal on every read. Reset values of ``ID``, ``FEC_CTRL``, ``LOOP_CTRL``, ``SD_THR`` and ``SF_THR`` and a ``SCRATCH`` write as in the register table, the LOF interrupt on ``irq`` and its clear, then 1,000 random transfers to mapped and unmapped words with random status inputs and events, ``rst_n`` alone, ``presetn`` alone and both together in mid-traffic.
      - ``gls-csr`` (outside CI)
      - passing
+   * - Gate level, regenerator link
+     - In Icarus, the routed netlist of ``make pnr-regen_link`` with the macro model of its pace ring, every flop starting at X, beside the RTL on the same ports, with random inputs over two pace delays and a reset. Every output is known from reset on and equals the RTL wherever the RTL is known, and the run fails if no transmit request comes out.
+     - ``gls-regen_link`` (outside CI)
+     - passing (14,649 cycles, 2,239 transmit requests, 852 frame starts)
 
 Terminal top
 ------------
