@@ -89,6 +89,9 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 142 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
 | LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
 | Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
+| Line and branch coverage of the shipped RTL, merged over the CI test runs, every exclusion with its reason | 90% of lines and of branches, per unit and for the whole design | every unit at 97.3% or above, whole design 99.9% of lines and 99.7% of branches (Verilator points on procedural blocks and branch arms) | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit, or listed with its reason | all hit but `C11_col153_row1` and `C12_full_group` (listed) | `make coverage` |
+| Decode cut by the readout after a pause of the receive line, in row pass 1 and in a later half-pass | received words out, every word flagged, latency shorter by exactly the pause | as expected, block latency 958 cycles after a pause of one 374-cycle gearbox period | `make test-top` (`decode-cut`, `decode-cut-late`) |
 | SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
@@ -157,4 +160,5 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_rs` leaves only 533 ps before placement on its worst path (`make synth-rs`, current RTL), below the roughly 600 ps kept for wires. The path runs from the port `txf_info_index` through an index decode and an XOR chain, 35 levels in all, into the encoder data `rs_enc_data` of `cgf_rs_enc`. It is not fixed in the RTL yet.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
+- Seed 8 of the `cgf_pm` unit testbench (not among the seeds of `test-pm`) fails its check that SD and SF are each declared and cleared, because its random stimulus leaves SD declared to the end. The counters it compares are right. The draws of that testbench are now taken one by one, because Verilator merged or dropped `$urandom` calls inside conditions, so a build with coverage took another random path than a plain one.
 - The include files (`.vh`) are not in the Verible format check, and four of them differ from Verible's defaults.
