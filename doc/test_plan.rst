@@ -1277,7 +1277,7 @@ Make targets
 CI time
 ~~~~~~~
 
-``make ci`` runs ``lint``, ``test`` with its coverage report, ``elab`` and ``formal``, then ``mutants``. The rows below were taken before coverage joined CI, and "Coverage" gives what it adds. ``.ci/run`` installs what the checks use and calls ``make ci`` with one job per core, at most eight. Its budget is about 100 CPU minutes (user plus system time of the whole run, package installs included) and 30 minutes wall on 8 cores from a cold compiler cache, and it must finish within 70 minutes on 2 cores.
+``make ci`` runs ``lint``, ``test`` with its coverage report, ``elab`` and ``formal``, then ``mutants``. The first four rows below were taken before coverage joined CI, the last two with it. ``.ci/run`` installs what the checks use and calls ``make ci`` with one job per core, at most eight. Its budget is about 100 CPU minutes (user plus system time of the whole run, package installs included) and 30 minutes wall on 8 cores from a cold compiler cache, and it must finish within 70 minutes on 2 cores.
 
 .. list-table::
    :header-rows: 1
@@ -1302,8 +1302,16 @@ CI time
      - 6 (``taskset -c 2-7``)
      - 17.8
      - 96.5
+   * - 89425d3, with coverage in ``make ci``, the -O1 unit builds and the ``decode-cut`` tests
+     - 6 (``taskset -c 2-7``)
+     - 24.3
+     - 117.8
+   * - 89425d3
+     - 2 (``taskset -c 0,1``)
+     - 57.1
+     - 107.7
 
-Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run passed. The runs on 6 and 2 cores were made side by side on disjoint cores of one 8-core machine, so the 8-core figure was taken with 6. From run to run the CPU time spreads by about 10%. The last run was timed recipe by recipe, and the table below gives each target's CPU time. Targets run side by side, so the wall column is the sum of the wall times of a target's own recipes, which overlap with the other targets. The mutants run alone at the end.
+Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run passed. The rows of ef8d16d, 6896519 and 3eae3f0 name trees of an earlier line of work that was merged into this one as a whole, so those commits are not in the history. The runs on 6 and 2 cores were made side by side on disjoint cores of one 8-core machine, so the 8-core figure was taken with 6. From run to run the CPU time spreads by about 10%. The last run was timed recipe by recipe, and the table below gives each target's CPU time. Targets run side by side, so the wall column is the sum of the wall times of a target's own recipes, which overlap with the other targets. The mutants run alone at the end.
 
 .. list-table::
    :header-rows: 1
@@ -1334,6 +1342,8 @@ Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run p
      - 55
 
 The unit and model figure is what is left of the run's total once the other targets and the package installs (about 20 CPU s) are taken off, because the recipes of the mutant copies run the same commands. The figures further down, target by target, were taken before the last cuts, on a loaded machine. The unit build levels of "Optimization levels of the unit builds" came after this run. In working-tree runs they took 190 CPU seconds off ``test-enc``, ``test-txf``, ``test-rs``, ``test-buf`` and ``test-pm`` together and 62 off the mutants of those units, and ``.ci/run`` has not been timed again since.
+
+The run of 89425d3 on 6 cores was timed recipe by recipe as well. Its 7,067 CPU seconds split as follows: the 47 terminal top runs 2,104 s (``mode-rs-sf`` 214 s and ``lead-62`` 198 s the most, and the ten tests of a commit-driven mode change 1,230 s together), the 16 regenerator runs 813 s (``rs-join``, ``rs-join-mf``, ``mode-change``, ``conv-sf-rs`` and ``conv-rs-rs`` about 125 s each), ``mutants`` 1,341 s, ``elab`` 327 s, ``lint`` 192 s, ``formal`` 67 s, the package installs 51 s, and the Verilator builds of every testbench with the unit and model runs the remaining 2,172 s. Against the run of ef8d16d the mutants cost 355 s more, because the copies now rebuild instrumented testbenches, and the top runs 193 s more (coverage counters and the two ``decode-cut`` tests). A plain and an instrumented build of the regenerator testbench took 19.1 and 21.1 CPU seconds for ``conv-sf-sf``.
 
 The targets outside the two top testbenches were then cut without dropping a check. The table gives the CPU time (user plus system) of each make target before and after, each run from an empty build folder and an empty compiler cache, one target after the other in the order of the table, so that a target finds the Verilator run-time objects of the targets above it in the cache as it would in CI. The machine was shared (load about 18 on 8 cores), and under that load the figures spread by about 20%. Where no "before" run of that kind exists, the note says where the figure comes from.
 

@@ -97,7 +97,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
 | `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` | `make gls-csr` |
 | Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the netlist of `make pnr-regen_link` (14,649 cycles, 2,239 transmit requests) | `make gls-regen_link` |
-| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 96.5 CPU minutes and 17.8 minutes wall on 6 cores (`taskset -c 2-7`, tree of ef8d16d). On 2 cores (`taskset -c 0,1`) 55.3 minutes wall and 109 CPU minutes, on the tree of 3eae3f0, before the last cut of the unit builds | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 117.8 CPU minutes and 24.3 minutes wall on 6 cores (`taskset -c 2-7`), 57.1 minutes wall and 107.7 CPU minutes on 2 cores (`taskset -c 0,1`), both on the tree of 89425d3 with coverage in `make ci` and run side by side. Before coverage joined, 96.5 CPU minutes on 6 cores | `.ci/run` |
 
 `make top-2000` was run again on the final RTL of this tree, in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
 
@@ -149,7 +149,7 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
 - Cover points C11_col153_row1 (a flip at row 1 of column 153, under the last virtual zero) and C12_full_group (96 flip events in one column-pass group) have no hits in the tests of this tree. Both are listed in `dv/coverage/exclusions.txt`, so `make coverage` reports them without failing. The uncovered lines and branches left are listed in the test plan, section "Coverage".
-- The CPU time of `.ci/run` sits at the budget of about 100 CPU minutes, not clearly below it. The final tree took 96.5 CPU minutes on 6 cores, and the same run spreads by about 10% from run to run (an earlier tree with one cut fewer took 111 on 6 cores and 109 on 2). About 37 of the 96.5 minutes are the simulations of the top and regenerator tests, which run at about 3 CPU seconds a block, and the tests of a commit-driven mode change must run at least 33 blocks because the switch lead is 32 to 62 blocks. The run on 8 cores was made with 6 (two were taken by another run), and the 2-core run was made on a tree before the last cut. Coverage, now part of `make ci`, adds about 9 CPU minutes more (about 340 s of instrumented builds, 170 s of top and regenerator runs, 40 s of unit runs and the report, measured under a load of 14 to 25 on 8 cores, see the test plan, section "Coverage"), which is above the 8 minutes aimed at. `.ci/run` has not been timed with coverage in it.
+- `.ci/run` takes 117.8 CPU minutes, above the budget of about 100 (`make ci` with coverage, tree of 89425d3, 6 cores). It still finishes in 57.1 minutes on 2 cores. Coverage costs about 9 CPU minutes in instrumented builds and counters, and the mutant copies about 6 more, because they rebuild instrumented testbenches. About 49 of the 118 minutes are the top and regenerator simulations at about 3 CPU seconds a block, and fifteen of those runs (ten terminal, five regenerator) take 31 of them, because a commit-driven mode change holds each to at least 33 blocks (the switch lead is 32 to 62 blocks). The figures spread by about 10% from run to run, and the 8-core figure was taken on 6 cores beside the 2-core run. The test plan, section "CI time", splits the run by target.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
