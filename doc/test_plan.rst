@@ -638,7 +638,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``top-2000-above`` (outside CI)
      - passing on all 2,000 blocks, run in eight parts of 250 side by side (``TOP_LONG_BASE`` 0 to 1750, 7.8 minutes wall, 62 CPU minutes). 49 blocks flagged with 8,998 residual bits and 7,632,185 info-bit flips, each equal to the model's, block latency 1,337 on every block. Earlier, two parts of 10 passed (patterns 25 to 34, with pattern 30 flagged with 11 residual bits as in the model, and 1,990 to 1,999).
 
-An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run on the final RTL of this tree in six parts side by side (``TOP_LONG_BASE`` 0, 334, 668, 1002, 1336 and 1670 with ``TOP_LONG_BLOCKS`` 334, the last 330), 13.5 minutes wall and 80 CPU minutes. Every part passed with 0 residual and 0 flagged blocks and block latency 1,334, and the info-bit flips add up to 7,360,694 in the RTL and the model, the figure of the earlier single run.
+An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged and uncorrected after a loss of frame caused by line errors on FAS. The aligner now tolerates up to two wrong FAS bits in sync, and the run passes. It was last run on the RTL of this tree, before the two later changes that leave its behaviour unchanged (the encoder reset of ``cgf_txf`` and an unused function of ``cgf_gf.vh``), in six parts side by side (``TOP_LONG_BASE`` 0, 334, 668, 1002, 1336 and 1670 with ``TOP_LONG_BLOCKS`` 334, the last 330), 13.5 minutes wall and 80 CPU minutes. Every part passed with 0 residual and 0 flagged blocks and block latency 1,334, and the info-bit flips add up to 7,360,694 in the RTL and the model, the figure of the earlier single run.
 
 Regenerator top
 ---------------

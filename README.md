@@ -99,7 +99,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the netlist of `make pnr-regen_link` (14,649 cycles, 2,239 transmit requests) | `make gls-regen_link` |
 | `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 117.8 CPU minutes and 24.3 minutes wall on 6 cores (`taskset -c 2-7`), 57.1 minutes wall and 107.7 CPU minutes on 2 cores (`taskset -c 0,1`), both on the tree of 89425d3 with coverage in `make ci` and run side by side. Before coverage joined, 96.5 CPU minutes on 6 cores | `.ci/run` |
 
-`make top-2000` was run again on the final RTL of this tree, in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
+`make top-2000` was run again on the RTL of this tree before two later changes that leave its behaviour unchanged (the encoder reset taken from the run flop it duplicated, and a shared function that no module called removed), in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
 
 Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist before placement, is measured by `make synth-<unit>`, and after layout by `make pnr-<unit>`. Both are tabulated in `doc/implementation.rst`. The worst setup slack covers paths from flops, macros and input ports, and the flop-to-flop figure is given where it was measured. `cgf_itr` does not fit the machine as one flat run, so it is synthesized in three parts.
 
