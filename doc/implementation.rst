@@ -228,21 +228,21 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - 11
      - +2,052 (20 levels)
    * - ``cgf_txf``
-     - 33,809
-     - 5,986
+     - 34,214
+     - 5,985
      - 0
-     - +1,333
+     - +1,386
      - ``s_axis_tuser`` to ``s_axis_tready``
-     - 12
-     - +2,081 (17 levels)
+     - 11
+     - +2,140 (15 levels)
    * - ``cgf_rxa``
-     - 54,867
-     - 6,154
+     - 54,643
+     - 6,155
      - 0
      - +1,843
-     - The info word index ``rxa_info_index`` to the port ``rxa_info_bypass``
-     - 14
-     - +1,935 (24 levels)
+     - ``cfg_fec_bypass`` to the port ``rxa_info_bypass``, port to port
+     - 1
+     - +1,904 (26 levels)
    * - ``cgf_syn``
      - 477,956
      - 70,426
@@ -403,8 +403,11 @@ state flop and pipeline stage around the module. The ``cgf_txf`` row is from the
 with the shared module. Its worst flop-to-flop path is the carry of the injected error count
 ``sts_inj_count`` in ``cgf_txf_inj``, and its tightest hold check at the fast corner is
 +30.8 ps (``inj_valid_s5`` into ``txf_valid_out_q``). The ``cgf_rxa`` row is from the current
-RTL as well. Its worst flop-to-flop path is still the FAS shift ``rxa_shift_s3`` into the info
-word index of the unpacker, and its tightest hold check is +30.8 ps.
+RTL as well. Its worst path is the bypass flag, which goes from the input port through one
+gate to the output port, and its worst flop-to-flop path runs from the FAS shift
+``rxa_shift_s3`` to the wrong-bit count ``rxa_fas_wrong_s2`` of the frame aligner. Its tightest
+hold check is +30.8 ps. Both rows were measured again on the tree of this table with
+``make synth-txf`` and ``make synth-rxa``.
 
 Tops
 ----
@@ -426,14 +429,41 @@ the units are timed against. A path through glue from one unit to the next is co
 as far as both ends keep within 625 ps of their pins. Clock pins of the units are not made
 ports, because the clock would then be timed as data on its way out.
 
-``make synth`` maps the terminal top to 119,046 cells, with 1,059 flops and 36
-fakeregfile_128x64 macros (the loopback store). Of these cells 108,952 are BUFx2 cells that
-Yosys puts on the wires that run straight from one unit to the next, because each such wire
-now joins an input port to an output port. That leaves about 10,000 cells of real glue. The
-netlist has 215,632 port bits. Its static timing did not finish with the earlier
-``syn/sta.tcl``, which gave every port an input delay of its own (see the results section),
-and the top was not synthesized again after that script was changed, so there is no slack for
-the tops yet. ``make synth-regen`` has not been run.
+``make synth`` maps the terminal top to 119,054 cells, with 1,095 flops and 36
+fakeregfile_128x64 macros (the loopback store). Of these cells about 109,000 are BUFx2 cells
+that Yosys puts on the wires that run straight from one unit to the next, because each such
+wire now joins an input port to an output port. That leaves about 10,000 cells of real glue.
+The netlist has 106,492 data input and 109,140 output port bits, and with the port search of
+``syn/sta.tcl`` it times in about a minute. ``make synth-regen`` maps the regenerator top to
+111,850 cells, with 1,488 flops and the one pace ring macro of ``cgf_regen_link``, which is
+synthesized with the top rather than cut out.
+
+.. list-table:: Tops with their units as black boxes, 3,125 ps, slow corner setup and fast corner hold
+   :header-rows: 1
+
+   * - Top
+     - WNS (ps)
+     - Worst path
+     - Flop to flop WNS (ps)
+     - Hold WNS (ps)
+   * - ``cgf_term_top`` (``make synth``)
+     - +1,417
+     - The loopback write pointer ``loop_wr_ptr_q`` of ``cgf_csr_loop`` into itself, 3 levels,
+       slow because the pointer also addresses all 36 macros
+     - +1,417
+     - +45.4
+   * - ``cgf_regen_top`` (``make synth-regen``)
+     - +1,833
+     - ``csr_dp_run`` of ``cgf_csr`` to ``rx_line_valid`` of ``cgf_rxa``, one gate between
+       two unit pins
+     - +2,678
+     - +1.3
+
+The worst port path of the terminal top runs from ``csr_loop_client`` of ``cgf_csr`` to
+``s_axis_tvalid`` of ``cgf_txf`` through the client loopback select (7 levels, +1,602 ps).
+The tightest hold check of the regenerator top is the pace ring write data of
+``cgf_regen_link`` again, straight from a flop into the macro pin. Its layout run met hold
+there with +6.2 ps (see below).
 
 Layout
 ------
@@ -1135,8 +1165,7 @@ with timing met. The solver lane has not been run again with its larger core, an
 the layout runs of ``cgf_txf``, ``cgf_rxa`` and the reduced builds of ``cgf_itr``, ``cgf_rvt``
 and ``cgf_buf`` have not been started. ``cgf_csr`` has not been routed again with the current
 SDC and hold margin. ``cgf_itr`` is timed in its three parts but has no flat netlist.
-``make synth`` and ``make synth-regen`` were not run with the new ``syn/sta.tcl``, so the tops
-have no slack figure. Of the hold checks that sat at 0 ps or less before placement, only
+Of the hold checks that sat at 0 ps or less before placement, only
 ``core_rx_valid`` into the pace ring of ``cgf_regen_link`` has been through layout. The parity
 ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the
 record write data in ``cgf_rvt`` have not. ``cgf_enc`` is too large to lay out here. The
