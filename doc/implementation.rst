@@ -506,9 +506,9 @@ Routed units
 
 The layout runs of this tree went one at a time with four threads (``PNR_THREADS=4``), and
 with 10 GB (``SYNTH_PNR_MEM_KB=10000000``) for units under 20,000 cells, on a machine shared
-with other builds (load average 13 to 29 on 8 cores). ``cgf_csr`` was routed earlier, with
-two threads, the SDC of that time (50 ps minimum input delay) and no hold margin. Cells
-include tap, tie and repair cells but no fill.
+with other builds (load average 13 to 29 on 8 cores). ``cgf_csr`` was routed again later
+with the current SDC and hold margin, with three threads (``PNR_THREADS`` default) and a load
+average of 13 to 19. Cells include tap, tie and repair cells but no fill.
 
 .. list-table:: Routed units
    :header-rows: 1
@@ -525,15 +525,15 @@ include tap, tie and repair cells but no fill.
      - Power at WC, BC (mW)
      - Wall time (min)
    * - ``cgf_csr`` (``make pnr-csr``)
-     - 10,777
+     - 10,515
      - 0
      - 2,668
-     - 47.4%
-     - +900, 0
-     - +23.3
+     - 46.6%
+     - +899, 0
+     - +30.5
      - 0
-     - 0.94, 1.49
-     - 106
+     - 0.93, 1.48
+     - 39
    * - ``cgf_regen_link`` (``make pnr-regen_link``)
      - 5,607
      - 1
@@ -578,14 +578,12 @@ include tap, tie and repair cells but no fill.
 The worst setup check of ``cgf_csr`` at the slow corner is the recovery check of the error
 injection mask flops (``csr_inj_mask_q``) against the register-side reset, which comes from
 the flop ``u_rst.rst_reg_out_q`` through the buffered reset tree. The worst hold check at the
-fast corner is the removal check on the same flops. Its report named such a path from the
-clock buffer ``clkbuf_0_clk``, because the path starts on the clock tree, and
-``syn/pnr_corners.tcl`` now names the startpoint of the path instead. The
-both-resets path that failed by 698 ps before placement (``csr_both_rst_n``) is buffered by
-the placement repair and no longer limits the unit. Its setup at the fast corner is
-+1,404 ps and its hold at the slow corner +26.4 ps. The router needed seven passes (2,177,
-196, 80, 3, 2, 2 and then 0 violations), about 95 minutes of the run time, with a peak of
-6.7 GB. The routed netlist (``6_final.v``) passes ``make gls-csr``.
+fast corner is the removal check on the same flops, at +30.5 ps. The both-resets path that
+failed by 698 ps before placement (``csr_both_rst_n``) is buffered by the placement repair and
+no longer limits the unit. Setup at the fast corner is +1,404 ps and hold at the slow corner
++67.5 ps. The router needed six passes (2,124, 158, 96, 2, 2 and then 0 violations), with a
+peak of 6.8 GB. An earlier run with the SDC of that time (50 ps minimum input delay) and no
+hold margin gave +900 ps and +23.3 ps, and its routed netlist passed ``make gls-csr``.
 
 In ``cgf_regen_link`` the worst setup path runs from the port ``core_info_sof`` into the
 frame start queue (``rgn_tag_q``), and the worst hold check at the fast corner is still the
@@ -1163,8 +1161,7 @@ Not yet run
 ``cgf_csr``, ``cgf_regen_link``, ``cgf_pm``, ``cgf_rs_kes`` and ``cgf_rs_chien`` are routed
 with timing met. The solver lane has not been run again with its larger core, and
 the layout runs of ``cgf_txf``, ``cgf_rxa`` and the reduced builds of ``cgf_itr``, ``cgf_rvt``
-and ``cgf_buf`` have not been started. ``cgf_csr`` has not been routed again with the current
-SDC and hold margin. ``cgf_itr`` is timed in its three parts but has no flat netlist.
+and ``cgf_buf`` have not been started. ``cgf_itr`` is timed in its three parts but has no flat netlist.
 Of the hold checks that sat at 0 ps or less before placement, only
 ``core_rx_valid`` into the pace ring of ``cgf_regen_link`` has been through layout. The parity
 ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the
