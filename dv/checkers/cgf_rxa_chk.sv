@@ -1,7 +1,5 @@
 // Frame aligner checker, bound into every cgf_rxa
-module cgf_rxa_chk #(
-    parameter int LOF_FRAMES = 2568
-) (
+module cgf_rxa_chk (
     input logic clk,
     input logic rst_n,
     input logic rx_line_valid,
@@ -14,13 +12,6 @@ module cgf_rxa_chk #(
     input logic [1:0] rxa_par_slot,
     input logic rxa_par_last,
     input logic skid_overrun,
-    input logic word_s2,
-    input logic word_s3,
-    input logic hunt_hit,
-    input logic [5:0] fas_wrong,
-    input logic sync_s3,
-    input logic sts_oof,
-    input logic sts_lof,
     input logic mode_rst_n,
     input logic blk_start,
     input logic cfg_fec_bypass,
@@ -77,37 +68,6 @@ module cgf_rxa_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && started_q |-> !rxa_first && !rxa_info_valid && !rxa_par_valid);
 
-  // Frame state, OOF and LOF of the reference
-  logic in_frame;
-  logic oof_q;
-  logic lof_q;
-
-  cgf_rxa_frame_chk #(
-      .LOF_FRAMES(LOF_FRAMES)
-  ) u_frame (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .word_s2  (word_s2),
-      .word_s3  (word_s3),
-      .hunt_hit (hunt_hit),
-      .fas_wrong(fas_wrong),
-      .state_q  (),
-      .bad_q    (),
-      .word_q   (),
-      .in_frame (in_frame),
-      .oof_q    (oof_q),
-      .lof_q    (lof_q),
-      .out_run_q(),
-      .in_run_q ()
-  );
-
-  a_frame_sync :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_s3 == in_frame);
-  a_oof :
-  assert property (@(posedge clk) disable iff (!rst_n) sts_oof == oof_q);
-  a_lof :
-  assert property (@(posedge clk) disable iff (!rst_n) sts_lof == lof_q);
-
   // Receive mode and bypass move only at a block start
   logic bypass_q;
 
@@ -132,9 +92,7 @@ module cgf_rxa_chk #(
 
 endmodule
 
-bind cgf_rxa cgf_rxa_chk #(
-    .LOF_FRAMES(CGF_LOF_FRAMES)
-) u_rxa_chk (
+bind cgf_rxa cgf_rxa_chk u_rxa_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rx_line_valid  (rx_line_valid),
@@ -147,13 +105,6 @@ bind cgf_rxa cgf_rxa_chk #(
     .rxa_par_slot   (rxa_par_slot),
     .rxa_par_last   (rxa_par_last),
     .skid_overrun   (rxa_skid_overrun),
-    .word_s2        (u_fas.rxa_valid_s2),
-    .word_s3        (rxa_valid_s3),
-    .hunt_hit       (u_fas.hunt_hit),
-    .fas_wrong      (u_fas.fas_wrong),
-    .sync_s3        (rxa_sync_s3),
-    .sts_oof        (sts_oof),
-    .sts_lof        (sts_lof),
     .mode_rst_n     (mode_rst_n),
     .blk_start      (u_mode.blk_start),
     .cfg_fec_bypass (cfg_fec_bypass),

@@ -19,6 +19,7 @@ frame: select -assert-count 2 cgf_rxa_fv/w:u_rxa.u_fas.hunt_hit cgf_rxa_fv/w:u_r
 frame: cutpoint cgf_rxa_fv/w:u_rxa.u_fas.hunt_hit cgf_rxa_fv/w:u_rxa.u_fas.fas_wrong
 mode: read_slang -I. cgf_rxa_mode.v cgf_rxa_mode_fv.sv --top cgf_rxa_mode_fv
 frame: prep -top cgf_rxa_fv
+frame: select -assert-count 9 cgf_rxa_fv/t:$check cgf_rxa_fv/r:FLAVOR=assert %i
 mode: prep -top cgf_rxa_mode_fv
 
 [files]
