@@ -12,6 +12,8 @@ module gls_compare #(
   integer errors = 0;
   integer compares = 0;
   integer cycle = 0;
+  integer rtl_unknown = 0;
+  reg [WIDTH-1:0] compared = {WIDTH{1'b0}};
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -23,13 +25,17 @@ module gls_compare #(
   endtask
 
   // Sampled just before the rising edge. Every netlist output must be known, and must equal
-  // the RTL wherever the RTL is known.
+  // the RTL wherever the RTL is known. A bit that the RTL never drives to a known value is
+  // never compared, so the run also fails when any output bit went without a compare (a bit of
+  // compared stays 0 or X until the RTL bit is first known).
   integer bit_index;
   always @(negedge clk) begin
     #(CHECK_DELAY);
     if (checking) begin
       compares = compares + 1;
       if (^gate_out === 1'bx) fail("netlist output unknown");
+      if (^rtl_out === 1'bx) rtl_unknown = rtl_unknown + 1;
+      compared = compared | ~(rtl_out ^ rtl_out);
       for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
         if ((rtl_out[bit_index] === 1'b0 || rtl_out[bit_index] === 1'b1) &&
             gate_out[bit_index] !== rtl_out[bit_index]) begin
@@ -51,7 +57,16 @@ module gls_compare #(
   task finish_run(input [8*32-1:0] name);
     begin
       if (compares == 0) fail("no compares");
-      if (errors == 0) $display("PASS: gls %0s (%0d cycles, %0d compares)", name, cycle, compares);
+      if (compared !== {WIDTH{1'b1}}) fail("an output bit was never known in the RTL");
+      if (errors == 0)
+        $display(
+            "PASS: gls %0s (%0d cycles, %0d compares of %0d output bits, %0d with an RTL bit unknown)",
+            name,
+            cycle,
+            compares,
+            WIDTH,
+            rtl_unknown
+        );
       else $display("FAIL: gls %0s (%0d errors)", name, errors);
       $finish;
     end

@@ -66,120 +66,69 @@ module tb_gls_csr;
 
   always #5 clk = ~clk;
 
-  // Both copies see the same ports
-  cgf_csr_gate u_gate (
-      .clk(clk),
-      .rst_n(rst_n),
-      .presetn(presetn),
-      .psel(psel),
-      .penable(penable),
-      .paddr(paddr),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(gate_prdata),
-      .pready(gate_out[0]),
-      .pslverr(gate_out[1]),
-      .irq(gate_out[2]),
-      .csr_both_rst_n(gate_out[3]),
-      .csr_dp_rst_n(gate_out[4]),
-      .csr_dp_run(gate_out[5]),
-      .csr_inj_rand_en(gate_out[6]),
-      .csr_inj_rand_thr(gate_out[22:7]),
-      .csr_inj_mask_en(gate_out[23]),
-      .csr_inj_mask_mfas(gate_out[31:24]),
-      .csr_inj_mask_word(gate_out[39:32]),
-      .csr_inj_mask(gate_out[551:40]),
-      .csr_fec_mode(gate_out[552]),
-      .csr_fec_lead(gate_out[558:553]),
-      .csr_fec_commit(gate_out[559]),
-      .csr_fec_bypass(gate_out[560]),
-      .csr_loop_line(gate_out[561]),
-      .csr_loop_client(gate_out[562]),
-      .csr_sd_thr(gate_out[594:563]),
-      .csr_sf_thr(gate_out[626:595]),
-      .sts_oof(sts_oof),
-      .sts_lof(sts_lof),
-      .sts_oom(sts_oom),
-      .sts_sd(sts_sd),
-      .sts_sf(sts_sf),
-      .sts_tx_underrun(sts_tx_underrun),
-      .sts_flip_oob(sts_flip_oob),
-      .sts_fec_mode_tx(sts_fec_mode_tx),
-      .sts_fec_mode_rx(sts_fec_mode_rx),
-      .sts_fec_pending(sts_fec_pending),
-      .sts_inj_count(sts_inj_count),
-      .sts_tx_discard(sts_tx_discard),
-      .sts_rs_corrected(sts_rs_corrected),
-      .sts_rs_uncorrectable(sts_rs_uncorrectable),
-      .buf_pm_done(buf_pm_done),
-      .buf_pm_done_decoded(buf_pm_done_decoded),
-      .buf_pm_done_uncorr(buf_pm_done_uncorr),
-      .txf_info_valid(txf_info_valid),
-      .txf_s_tvalid(txf_s_tvalid),
-      .txf_s_tready(txf_s_tready),
-      .pm_lat_valid(pm_lat_valid),
-      .pm_latched(pm_latched)
-  );
+  // Copy 0 is the netlist and copy 1 the RTL. Each copy declares its own outputs and takes the
+  // inputs of the testbench by name.
+  wire [2*OUT_W-1:0] copy_out;
+  wire [2*32-1:0] copy_prdata;
 
-  cgf_csr #(
-      .PM_REGS(PM_REGS)
-  ) u_rtl (
-      .clk(clk),
-      .rst_n(rst_n),
-      .presetn(presetn),
-      .psel(psel),
-      .penable(penable),
-      .paddr(paddr),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(rtl_prdata),
-      .pready(rtl_out[0]),
-      .pslverr(rtl_out[1]),
-      .irq(rtl_out[2]),
-      .csr_both_rst_n(rtl_out[3]),
-      .csr_dp_rst_n(rtl_out[4]),
-      .csr_dp_run(rtl_out[5]),
-      .csr_inj_rand_en(rtl_out[6]),
-      .csr_inj_rand_thr(rtl_out[22:7]),
-      .csr_inj_mask_en(rtl_out[23]),
-      .csr_inj_mask_mfas(rtl_out[31:24]),
-      .csr_inj_mask_word(rtl_out[39:32]),
-      .csr_inj_mask(rtl_out[551:40]),
-      .csr_fec_mode(rtl_out[552]),
-      .csr_fec_lead(rtl_out[558:553]),
-      .csr_fec_commit(rtl_out[559]),
-      .csr_fec_bypass(rtl_out[560]),
-      .csr_loop_line(rtl_out[561]),
-      .csr_loop_client(rtl_out[562]),
-      .csr_sd_thr(rtl_out[594:563]),
-      .csr_sf_thr(rtl_out[626:595]),
-      .sts_oof(sts_oof),
-      .sts_lof(sts_lof),
-      .sts_oom(sts_oom),
-      .sts_sd(sts_sd),
-      .sts_sf(sts_sf),
-      .sts_tx_underrun(sts_tx_underrun),
-      .sts_flip_oob(sts_flip_oob),
-      .sts_fec_mode_tx(sts_fec_mode_tx),
-      .sts_fec_mode_rx(sts_fec_mode_rx),
-      .sts_fec_pending(sts_fec_pending),
-      .sts_inj_count(sts_inj_count),
-      .sts_tx_discard(sts_tx_discard),
-      .sts_rs_corrected(sts_rs_corrected),
-      .sts_rs_uncorrectable(sts_rs_uncorrectable),
-      .buf_pm_done(buf_pm_done),
-      .buf_pm_done_decoded(buf_pm_done_decoded),
-      .buf_pm_done_uncorr(buf_pm_done_uncorr),
-      .txf_info_valid(txf_info_valid),
-      .txf_s_tvalid(txf_s_tvalid),
-      .txf_s_tready(txf_s_tready),
-      .pm_lat_valid(pm_lat_valid),
-      .pm_latched(pm_latched)
-  );
+  for (genvar side = 0; side < 2; side = side + 1) begin : copy
+    wire [31:0] prdata;
+    wire pready;
+    wire pslverr;
+    wire irq;
+    wire csr_both_rst_n;
+    wire csr_dp_rst_n;
+    wire csr_dp_run;
+    wire csr_inj_rand_en;
+    wire [15:0] csr_inj_rand_thr;
+    wire csr_inj_mask_en;
+    wire [7:0] csr_inj_mask_mfas;
+    wire [7:0] csr_inj_mask_word;
+    wire [511:0] csr_inj_mask;
+    wire csr_fec_mode;
+    wire [5:0] csr_fec_lead;
+    wire csr_fec_commit;
+    wire csr_fec_bypass;
+    wire csr_loop_line;
+    wire csr_loop_client;
+    wire [31:0] csr_sd_thr;
+    wire [31:0] csr_sf_thr;
+
+    if (side == 0) begin : gate
+      cgf_csr_gate u_csr (.*);
+    end else begin : rtl
+      cgf_csr #(.PM_REGS(PM_REGS)) u_csr (.*);
+    end
+
+    assign copy_prdata[side*32+:32] = prdata;
+    assign copy_out[side*OUT_W+:OUT_W] = {
+      csr_sf_thr,
+      csr_sd_thr,
+      csr_loop_client,
+      csr_loop_line,
+      csr_fec_bypass,
+      csr_fec_commit,
+      csr_fec_lead,
+      csr_fec_mode,
+      csr_inj_mask,
+      csr_inj_mask_word,
+      csr_inj_mask_mfas,
+      csr_inj_mask_en,
+      csr_inj_rand_thr,
+      csr_inj_rand_en,
+      csr_dp_run,
+      csr_dp_rst_n,
+      csr_both_rst_n,
+      irq,
+      pslverr,
+      pready
+    };
+  end
+
+  assign gate_out = copy_out[OUT_W-1:0];
+  assign rtl_out = copy_out[2*OUT_W-1:OUT_W];
+  assign gate_prdata = copy_prdata[31:0];
+  assign rtl_prdata = copy_prdata[63:32];
 
   gls_compare #(
       .WIDTH(OUT_W)

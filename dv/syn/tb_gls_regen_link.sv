@@ -32,45 +32,31 @@ module tb_gls_regen_link;
 
   always #5 clk = ~clk;
 
-  cgf_regen_link_gate u_gate (
-      .clk(clk),
-      .rst_n(rst_n),
-      .core_rx_valid(core_rx_valid),
-      .core_info_valid(core_info_valid),
-      .core_info_sof(core_info_sof),
-      .core_info_index(core_info_index),
-      .core_info_blk(core_info_blk),
-      .core_info_rs(core_info_rs),
-      .buf_out_valid(buf_out_valid),
-      .buf_out_data(buf_out_data),
-      .buf_out_user(buf_out_user),
-      .rgn_tx_req(gate_out[0]),
-      .rgn_s_tvalid(gate_out[1]),
-      .rgn_s_tdata(gate_out[WORD+1:2]),
-      .rgn_s_tuser(gate_out[WORD+2]),
-      .rgn_mfas(gate_out[WORD+FWW+2:WORD+3]),
-      .rgn_rs(gate_out[WORD+FWW+3])
-  );
+  // Copy 0 is the netlist and copy 1 the RTL, each with its own outputs and the inputs of the
+  // testbench connected by name
+  wire [2*OUT_W-1:0] copy_out;
 
-  cgf_regen_link u_rtl (
-      .clk(clk),
-      .rst_n(rst_n),
-      .core_rx_valid(core_rx_valid),
-      .core_info_valid(core_info_valid),
-      .core_info_sof(core_info_sof),
-      .core_info_index(core_info_index),
-      .core_info_blk(core_info_blk),
-      .core_info_rs(core_info_rs),
-      .buf_out_valid(buf_out_valid),
-      .buf_out_data(buf_out_data),
-      .buf_out_user(buf_out_user),
-      .rgn_tx_req(rtl_out[0]),
-      .rgn_s_tvalid(rtl_out[1]),
-      .rgn_s_tdata(rtl_out[WORD+1:2]),
-      .rgn_s_tuser(rtl_out[WORD+2]),
-      .rgn_mfas(rtl_out[WORD+FWW+2:WORD+3]),
-      .rgn_rs(rtl_out[WORD+FWW+3])
-  );
+  for (genvar side = 0; side < 2; side = side + 1) begin : copy
+    wire rgn_tx_req;
+    wire rgn_s_tvalid;
+    wire [WORD-1:0] rgn_s_tdata;
+    wire rgn_s_tuser;
+    wire [FWW-1:0] rgn_mfas;
+    wire rgn_rs;
+
+    if (side == 0) begin : gate
+      cgf_regen_link_gate u_link (.*);
+    end else begin : rtl
+      cgf_regen_link u_link (.*);
+    end
+
+    assign copy_out[side*OUT_W+:OUT_W] = {
+      rgn_rs, rgn_mfas, rgn_s_tuser, rgn_s_tdata, rgn_s_tvalid, rgn_tx_req
+    };
+  end
+
+  assign gate_out = copy_out[OUT_W-1:0];
+  assign rtl_out  = copy_out[2*OUT_W-1:OUT_W];
 
   gls_compare #(
       .WIDTH(OUT_W)
@@ -159,8 +145,7 @@ module tb_gls_regen_link;
 
     if (tx_requests == 0) u_check.fail("no transmit request came out of the pace ring");
     if (tag_reads == 0) u_check.fail("no frame start reached the framer side");
-    $display("gls regen_link: %0d transmit requests, %0d frame starts out", tx_requests,
-             tag_reads);
+    $display("gls regen_link: %0d transmit requests, %0d frame starts out", tx_requests, tag_reads);
     u_check.finish_run("regen_link");
   end
 
