@@ -9,6 +9,8 @@ module tb_pm;
   localparam int BlockWords = 1912;
   localparam int RowLanes = 239;
   localparam int ClearRun = 3;
+  localparam int QuietLength = 1000;
+  localparam int QuietLimit = 12;
   localparam longint Max32 = 64'hFFFF_FFFF;
 
   typedef struct {
@@ -676,6 +678,19 @@ module tb_pm;
     quiet_until = cycle + 6;
   endtask
 
+  // At least one interval without flips, and more until the model has cleared SD and SF. By the
+  // clear rule that takes ClearRun intervals with an event after the last one over a threshold,
+  // and the first quiet interval can still be over, because it takes the results of the blocks
+  // already in flight.
+  task automatic run_quiet();
+    int passes = 0;
+    while ((passes == 0 || sd_state || sf_state) && passes < QuietLimit) begin
+      run_interval(QuietLength, 0, 1'b0, 3);
+      passes++;
+    end
+    if (sd_state || sf_state) fail("SD or SF still declared after the quiet intervals");
+  endtask
+
   // A whole RS frame row in every cycle with every count at its largest, long enough to
   // saturate the bit counters
   task automatic run_saturation();
@@ -766,7 +781,7 @@ module tb_pm;
       run_interval(length, load, rs_enable, kind);
       if (errors > 30) break;
     end
-    run_interval(4000, 0, 1'b0, 3);
+    run_quiet();
     run_interval(10, 0, 1'b0, 3);
     run_saturation();
 
