@@ -78,9 +78,9 @@ REGEN_F := rtl/cgf_regen.f
 lint: $(LINT_TARGETS) lint-term lint-regen lint-format
 	@echo "lint: passed"
 
-# Verible format of every RTL module at the formatter's defaults. The include files are not
-# checked, because the formatter lays out a function or table outside a module differently.
-RTL_V_FILES := $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v))
+# Verible format of every RTL module and include file at the formatter's defaults. The generated
+# include files are passed through the formatter by their scripts.
+RTL_V_FILES := $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v rtl/*/*.vh rtl/*/*/*.vh))
 
 lint-format:
 	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint-format: $(VERIBLE_FORMAT) not found" >&2; exit 1; }

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
 """Write the constant GF(2^m) tables used by the RTL (one include file per field)."""
+import os
+import shutil
+import subprocess
 import sys
 
 FIELDS = {10: 0b10000001001, 5: 0b100101}
@@ -100,11 +103,24 @@ def emit_rs(out):
         fh.write("\n".join(lines))
 
 
+def verible_format(paths):
+    # make lint-format checks the include files at Verible's defaults, so the output goes
+    # through the same formatter
+    tool = os.environ.get("VERIBLE_FORMAT", "verible-verilog-format")
+    if shutil.which(tool) is None:
+        sys.exit("%s not found: %s left unformatted" % (tool, " ".join(paths)))
+    subprocess.run([tool, "--inplace"] + list(paths), check=True)
+
+
 def main():
     outdir = sys.argv[1] if len(sys.argv) > 1 else "rtl/include"
+    paths = []
     for m, poly in FIELDS.items():
-        emit(m, poly, "%s/cgf_gf%d_tables.vh" % (outdir, m))
-    emit_rs("%s/cgf_gf8_tables.vh" % outdir)
+        paths.append("%s/cgf_gf%d_tables.vh" % (outdir, m))
+        emit(m, poly, paths[-1])
+    paths.append("%s/cgf_gf8_tables.vh" % outdir)
+    emit_rs(paths[-1])
+    verible_format(paths)
 
 
 if __name__ == "__main__":

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
 """Write rtl/itr/cgf_itr_acc_xor.vh, the shared XOR network of one crossing accumulator step."""
+import os
+import shutil
+import subprocess
 import sys
 
 # Field, solver lanes and array rows of the full and the reduced build, as in rtl/include
@@ -122,6 +125,15 @@ def emit(name, out):
     out.extend(pack("ItrXorOut", outputs, bits))
 
 
+def verible_format(paths):
+    # make lint-format checks the include files at Verible's defaults, so the output goes
+    # through the same formatter
+    tool = os.environ.get("VERIBLE_FORMAT", "verible-verilog-format")
+    if shutil.which(tool) is None:
+        sys.exit("%s not found: %s left unformatted" % (tool, " ".join(paths)))
+    subprocess.run([tool, "--inplace"] + list(paths), check=True)
+
+
 def main():
     path = sys.argv[1] if len(sys.argv) > 1 else "rtl/itr/cgf_itr_acc_xor.vh"
     out = [
@@ -138,6 +150,7 @@ def main():
     out.append("`endif")
     with open(path, "w") as f:
         f.write("\n".join(out) + "\n")
+    verible_format([path])
 
 
 if __name__ == "__main__":

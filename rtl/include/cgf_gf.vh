@@ -48,7 +48,9 @@ function automatic [CGF_M-1:0] cgf_gf_alpha;
     k = e % CGF_Q;
     if (k < 0) k = k + CGF_Q;
     v = {{(CGF_M - 1) {1'b0}}, 1'b1};
-    for (i = 0; i < k; i = i + 1) v = {v[CGF_M-2:0], 1'b0} ^ (v[CGF_M-1] ? CGF_POLY : {CGF_M{1'b0}});
+    for (i = 0; i < k; i = i + 1) begin
+      v = {v[CGF_M-2:0], 1'b0} ^ (v[CGF_M-1] ? CGF_POLY : {CGF_M{1'b0}});
+    end
     cgf_gf_alpha = v;
   end
 endfunction

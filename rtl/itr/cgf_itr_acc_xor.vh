@@ -14,9 +14,7 @@ localparam [395:0] ItrXorPair = {
   128'hf6cf44c68b38b4895885454034421020,
   128'hc059540c5ca40510150e3c94c63cd207
 };
-localparam [89:0] ItrXorOut = {
-  90'h329705f373186fb1da2e7eb
-};
+localparam [89:0] ItrXorOut = {90'h329705f373186fb1da2e7eb};
 `else
 // full build: 135 XORs instead of 208
 localparam integer ItrXorSteps = 135;
@@ -42,7 +40,6 @@ localparam [2159:0] ItrXorPair = {
   128'h0e0c301f13112f262b282e272c292d2a
 };
 localparam [239:0] ItrXorOut = {
-  112'ha1ab9e9fb2a9b1a3a2b3aab4afa5,
-  128'hb0ada695aeac8978868e989b929a9993
+  112'ha1ab9e9fb2a9b1a3a2b3aab4afa5, 128'hb0ada695aeac8978868e989b929a9993
 };
 `endif
