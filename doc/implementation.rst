@@ -683,7 +683,7 @@ platform's RVT cell models and ``empty.v`` (``$FLOW_HOME/platforms/asap7/verilog
 It takes the netlist of ``make synth-csr`` by default, and a routed one can be given instead,
 for example ``GLS_CSR_NETLIST=build/synth/pnr-csr/results/asap7/cgf_csr/base/6_final.v``.
 The netlist module is renamed to ``cgf_csr_gate`` and runs beside the RTL in
-``dv/syn/tb_gls_csr.sv``, both on the same ports, and every netlist flop starts at X. From
+``dv/syn/tb_gls_csr.sv``, both on the same inputs, and every netlist flop starts at X. From
 the third cycle of the first reset on, every output but ``prdata`` has to be known in every
 cycle and equal to the RTL wherever the RTL is known, and ``prdata`` has to be known and equal
 on every read. The testbench reads the reset values of ``ID``, ``FEC_CTRL``, ``LOOP_CTRL``,
@@ -700,12 +700,28 @@ in one to two minutes each. The cell models give the flops no delay, so this is 
 function and reset only.
 It was also run with two faults put into a copy of the netlist (the inverter on ``irq``
 swapped for a buffer, and the reset pin of the ``csr_loop_line`` flop tied high), and it
-failed on both.
+failed on both. With the instances in the generate loop described below it passes on the
+netlist of ``make synth-csr`` and on a routed netlist of a later ``make pnr-csr`` run given
+through ``GLS_CSR_NETLIST`` (3,096 cycles, 3,093 compares of 627 output bits, no cycle with an
+RTL bit unknown, on each), and it failed with ``irq`` of the RTL copy computed wrongly.
 
 The lockstep compare lives in ``dv/syn/gls_compare.sv`` and is shared by every gate-level
 testbench. Each unit has its own ``dv/syn/tb_gls_<unit>.sv`` with the two instances and the
 stimulus, and ``make gls-<unit>`` builds it the same way, with the macro models of
 ``rtl/lib/asap7/models`` beside the cell models.
+
+In each testbench the netlist and the RTL are the two passes of one generate loop (copy 0 the
+netlist, copy 1 the RTL). Each pass declares the unit's outputs as its own wires, connects the
+instance with ``.*`` and packs the outputs once into the vector that the compare reads, so the
+inputs come from the testbench by name and no port is listed twice. Icarus 13 binds ``.*``
+through the enclosing generate scope and stops with an error when a port has no net of its
+name. Connecting by name did not change what is compared. With the earlier named-input version
+and with the loop, ``tb_gls_csr`` made 3,093 compares of all 627 output bits on the same
+netlist, as with the explicit lists. The gap was in the compare itself, which skips a bit
+wherever the RTL is X or Z, so an RTL output left unconnected was never compared and the run
+still passed (shown with ``rgn_mfas`` of the RTL copy held at Z). The compare now also fails
+when any output bit was never known in the RTL during the run, and its closing line gives the
+compares, the output width and the number of cycles with an RTL bit unknown.
 
 ``make gls-regen_link`` runs the routed netlist of ``make pnr-regen_link`` (or the one named
 by ``GLS_REGEN_LINK_NETLIST``) against the RTL, which takes the behavioral
@@ -718,7 +734,10 @@ unwritten queue entry is X in both copies. Two runs of 7,318 cycles, each longer
 before and after a reset. The test also fails when no transmit request or no frame start
 comes out of the netlist. It passes on the routed netlist (14,649 cycles, 2,239 transmit
 requests and 852 frame starts), in about a minute. With ``rgn_rs`` inverted in a copy of
-the RTL standing in for the netlist, it failed.
+the RTL standing in for the netlist, it failed. The testbench with the generate loop has been
+run on the netlist of ``make synth-regen_link`` only, given through ``GLS_REGEN_LINK_NETLIST``,
+where it passes with the same counts (14,649 cycles, 14,646 compares of 524 output bits) and
+fails with ``rgn_rs`` of the RTL inverted. It has not been run on a routed netlist again.
 
 Reduced build
 -------------

@@ -402,7 +402,7 @@ The encoder and decoder run side by side in one testbench (``dv/unit/rs``). Ever
 cgf_pm
 ~~~~~~
 
-The testbench drives the three compare streams, the block starts and dones of three slots at once, RS records and ticks, and keeps its own count of every block, every interval and the SD and SF states, with the 72-bit products computed in the testbench. Block results are compared through the hierarchical names of the interface page. Ticks are placed in the cycle of a block result, in the cycle after one, in the cycle of an RS record and at random. Flip densities of 25%, 12%, 8%, 0.4% and 0 of the compared bits give intervals above SF, above SD only and below both, and thresholds are changed at random every 17 intervals. Three seeds run. Every random draw is a statement of its own, never part of an ``&&`` or a ``case`` selector, because Verilator can skip or repeat such a draw in one build and not in another. A seed therefore takes the same path in the plain and the coverage build.
+The testbench drives the three compare streams, the block starts and dones of three slots at once, RS records and ticks, and keeps its own count of every block, every interval and the SD and SF states, with the 72-bit products computed in the testbench. Block results are compared through the hierarchical names of the interface page. Ticks are placed in the cycle of a block result, in the cycle after one, in the cycle of an RS record and at random. Flip densities of 25%, 12%, 8%, 0.4% and 0 of the compared bits give intervals above SF, above SD only and below both, and thresholds are changed at random every 17 intervals. The random intervals are followed by intervals without flips of 1,000 cycles each, at least one and then as many as the model needs to clear SD and SF (three with an event after the last one over a threshold), so every run ends with both clear before the saturating interval. Three seeds run in ``test-pm``. Seeds 1 to 20 were run in the plain and the coverage build and passed in both, each seed with the same cycle count in the two. Every random draw is a statement of its own, never part of an ``&&`` or a ``case`` selector, because Verilator can skip or repeat such a draw in one build and not in another. A seed therefore takes the same path in the plain and the coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -863,7 +863,7 @@ The proofs run SymbiYosys on the reduced build (``CGF_SMALL``, GF(2^5) with x^5+
 
 The solver lane of ``cgf_bch`` has no feedback, so its result depends only on the one syndrome word that entered it eight cycles earlier. The two algebraic tasks are therefore bounded runs that check the result of a free input word after the reset, at depth 10. In ``locate`` the harness places up to three distinct errors at or below a free length (in increasing order, because the syndrome does not depend on the order), computes S1, S3 and S5 with a shift-and-add multiplier of its own, and expects exactly that pattern back. In ``explain`` the syndrome and the length are free, and every success must name positions within the length whose syndrome is the input, with as many errors as the degree of the Peterson locator that the harness computes. The proofs cover one lane, since the 4 lanes of the reduced ``cgf_bch`` are copies of it.
 
-``cgf_rxa`` is too wide for a solver at the line word, so its FAS compare is cut. The sby script puts a cut point on the hunt hit and on the count of wrong FAS bits at the locked position, which leaves free frame-level inputs in every cycle, and the harness follows hunt, presync, sync, OOF and LOF by counting words and frames. LOF runs at the default of 2,568 frames, because the proof is by induction and does not have to reach the count. The receive mode and bypass are proved on ``cgf_rxa_mode`` alone, with free info word tags.
+``cgf_rxa`` is too wide for a solver at the line word, so its FAS compare is cut. The sby script puts a cut point on the hunt hit and on the count of wrong FAS bits at the locked position, which leaves free frame-level inputs in every cycle. The reference that follows hunt, presync, sync, OOF and LOF by counting words and frames is ``dv/checkers/cgf_rxa_frame_chk.sv``, the same module that the unit, top and regenerator testbenches bind into every ``cgf_rxa``. Its file carries the bind, so the harness only instantiates the aligner and holds reset in the first cycle, and the proof and the simulations check the same immediate assertions. The script fails the task unless it finds the cut wires and exactly nine assertions, so a bind that reads nothing cannot pass. LOF runs at the default of 2,568 frames, because the proof is by induction and does not have to reach the count. The receive mode and bypass are proved on ``cgf_rxa_mode`` alone, with free info word tags.
 
 The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request held while ``pready`` is low, ``pstrb`` zero on a read) and the power-up rule that both resets are low together for three clocks. Its main task also assumes that each reset input, once low, stays low for at least three clocks. Reset cycles are counted as on the interface page, with the edge that first samples a change as edge 1.
 
@@ -934,9 +934,9 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
 
 The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
 
-The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
+The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). The frame task needs no counterpart, because its assertions are those of ``cgf_rxa_frame_chk`` (``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_valid``, ``a_word``, ``a_state``, ``a_reference``, ``a_lof_count``, ``a_run_bound``), which every simulation of ``cgf_rxa`` runs as well. The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
 
-Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate`` and ``explain``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
+Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate`` and ``explain``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``). Since the frame reference became the bound ``cgf_rxa_frame_chk``, the ``frame`` task has failed on three more such faults: a FAS in sync taken as good only with fewer than two wrong bits (``a_state``), presync accepting a FAS with wrong bits (``a_frame_sync``, ``a_state``) and the LOF counter ending one frame early (``a_lof``, ``a_lof_count``). The first of them also stopped ``test-rxa`` at ``a_state``.
 
 The ``pulse`` task found a fault in the reset sequencer. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 left the datapath in reset in cycle 8 while ``csr_dp_hold`` was low, so the register side sampled a datapath in reset. The hold was taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changed again within three clocks opened the hold early. The hold now ends only when every stage of the chain has seen the release, and the task passes.
 The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``).
@@ -1246,7 +1246,7 @@ Make targets
      - When
      - Status
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the terminal and regenerator builds and on each unit, waivers with reasons
+     - Verilator ``-Wall`` and slang on the terminal and regenerator builds and on each unit, waivers with reasons, and the Verible format of every RTL module and include file at the formatter's defaults (``lint-format``). The generated include files go through the formatter in their scripts (``scripts/gen_gf_tables.py``, ``scripts/gen_itr_xor.py``).
      - CI
      - passing
    * - ``test``

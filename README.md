@@ -95,8 +95,8 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
-| `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` | `make gls-csr` |
-| Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the netlist of `make pnr-regen_link` (14,649 cycles, 2,239 transmit requests) | `make gls-regen_link` |
+| `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` (the current testbench on the netlist of `make synth-csr` and on a routed one) | `make gls-csr` |
+| Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the netlist of `make pnr-regen_link` (14,649 cycles, 2,239 transmit requests), and with the current testbench on the netlist of `make synth-regen_link` only | `make gls-regen_link` |
 | `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 117.8 CPU minutes and 24.3 minutes wall on 6 cores (`taskset -c 2-7`), 57.1 minutes wall and 107.7 CPU minutes on 2 cores (`taskset -c 0,1`), both on the tree of 89425d3 with coverage in `make ci` and run side by side. Before coverage joined, 96.5 CPU minutes on 6 cores | `.ci/run` |
 
 `make top-2000` was run again on the RTL of this tree before two later changes that leave its behaviour unchanged (the encoder reset taken from the run flop it duplicated, and a shared function that no module called removed), in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
@@ -134,7 +134,7 @@ Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<un
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test` with its coverage report (`make coverage`), `elab` and `formal`, and then `mutants`. `lint` includes a Verible format check of every RTL module. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). The test builds are the coverage builds. Each instruments only the RTL that it is responsible for (`dv/coverage/*.vlt`), every run writes its own coverage file, and `make coverage` merges them and checks the figures and the cover points (see the test plan, section "Coverage"). `COVERAGE=0` gives plain builds. Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>`, `make gls-csr` and `make gls-regen_link` run outside CI.
+The test command is `make ci`, which runs `lint`, `test` with its coverage report (`make coverage`), `elab` and `formal`, and then `mutants`. `lint` includes a Verible format check of every RTL module and include file. `.ci/run` installs ccache and the Python packages the checks import (numpy, galois, reedsolo) into `build/venv` and calls it with one make job per core, at most eight. The Verilator C++ compiles go through ccache when it is installed. Each mutant copy starts from the tree's built unit testbenches, so make rebuilds only the testbenches that include the mutated file, ccache serves the objects the one-line change leaves alone, and the testbench stops at its first failed check (`+first_fail`). The test builds are the coverage builds. Each instruments only the RTL that it is responsible for (`dv/coverage/*.vlt`), every run writes its own coverage file, and `make coverage` merges them and checks the figures and the cover points (see the test plan, section "Coverage"). `COVERAGE=0` gives plain builds. Verilator, slang, Verible, Yosys and SymbiYosys must be on the path. A top or regenerator test that fails on the RTL today is listed below and in `TOP_KNOWN_FAIL` or `REGEN_KNOWN_FAIL`. It runs with the others and its result is printed, but it does not fail CI. `make threshold`, `make revert-table`, `make dead-4x4`, `make bound-check`, `make top-2000`, `make top-2000-above`, `make top-lof-full`, `make area-itr`, `make area-syn`, `make area-buf`, `make synth-<unit>`, `make synth`, `make synth-regen`, `make pnr-<unit>`, `make gls-csr` and `make gls-regen_link` run outside CI.
 
 ## Known issues
 
@@ -160,5 +160,3 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_rs` leaves only 533 ps before placement on its worst path (`make synth-rs`, current RTL), below the roughly 600 ps kept for wires. The path runs from the port `txf_info_index` through an index decode and an XOR chain, 35 levels in all, into the encoder data `rs_enc_data` of `cgf_rs_enc`. It is not fixed in the RTL yet.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
-- Seed 8 of the `cgf_pm` unit testbench (not among the seeds of `test-pm`) fails its check that SD and SF are each declared and cleared, because its random stimulus leaves SD declared to the end. The counters it compares are right. The draws of that testbench are now taken one by one, because Verilator merged or dropped `$urandom` calls inside conditions, so a build with coverage took another random path than a plain one.
-- The include files (`.vh`) are not in the Verible format check, and four of them differ from Verible's defaults.
