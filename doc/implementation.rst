@@ -220,13 +220,13 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - Levels
      - Flop to flop WNS (ps)
    * - ``cgf_enc``
-     - 443,580
+     - 443,560
      - 67,288
      - 16
-     - +1,980
-     - ``txf_info_start`` to the column pointer ``enc_col_q``
-     - 11
-     - +2,052 (20 levels)
+     - +1,994
+     - The row remainder ``enc_rem_s6`` to the row parity ``row_par_s7`` in ``cgf_enc_row``
+     - 21
+     - +1,994 (21 levels)
    * - ``cgf_txf``
      - 34,214
      - 5,985
@@ -244,13 +244,13 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - 1
      - +1,904 (26 levels)
    * - ``cgf_syn``
-     - 477,956
-     - 70,426
+     - 357,181
+     - 68,002
      - 0
-     - +1,846
-     - ``syn_info_col_s1`` to the row power ``syn_pow_next_s2`` in ``cgf_syn_irow``
-     - 24
-     - +1,846 (24 levels)
+     - +1,977
+     - ``rxa_info_index`` to the info row ``syn_info_row_q``
+     - 12
+     - +2,105 (19 levels)
    * - ``cgf_bch``
      - 327,695
      - 8,424
@@ -383,10 +383,14 @@ worst flop-to-flop path of ``cgf_buf`` is now the readout fetch decision into th
 flop of a bank, which has 2,123 ps of slack before placement.
 
 Hold is met at the fast corner with ideal clocks in every unit but ``cgf_rvt``, which misses
-it by 2.3 ps on the write data of a record macro. The tightest check that is met is the read
-address of the parity ring in ``cgf_enc``, which comes straight from the
-``txf_par_index`` port and meets the 50 ps macro hold time with no slack to spare. Hold
-repair in the layout run has to cover it.
+it by 2.3 ps on the write data of a record macro. With the minimum input delay of 250 ps in
+the current SDC the port paths into macros are no longer the tightest. In ``cgf_enc`` the read
+address of the parity ring, which comes straight from the ``txf_par_index`` port, sat at 0 ps
+with the earlier 50 ps, and the tightest check is now +29.8 ps on the ring write data
+(``pack_wdata_q`` into a macro). The ``cgf_enc``, ``cgf_syn``, ``cgf_bch`` and ``cgf_pm`` rows
+were measured again on the tree of this table. ``cgf_enc``'s worst path is now a flop-to-flop
+path in the row encoder (its port path from ``txf_info_start`` to ``enc_col_q`` has
++2,026 ps), and the ``cgf_bch`` and ``cgf_pm`` netlists came out cell for cell as before.
 
 Apart from ``cgf_rs`` and the reset port of ``cgf_csr``, every unit meets timing with more
 than 1.1 ns of slack before placement. The wide units will
@@ -679,10 +683,10 @@ cannot change before that.
      - Cells
      - Reason
    * - ``cgf_enc``
-     - 443,580
+     - 443,560
      - Several hundred thousand cells
    * - ``cgf_syn``
-     - 477,956
+     - 357,181
      - Several hundred thousand cells
    * - ``cgf_bch``
      - 327,695
@@ -1157,8 +1161,10 @@ pair index, where the part select first subtracted and then shifted, on the old 
 the two selects before it were. The counts now come from the macros' read port, as the records
 always did. The two load flags of the column step now drive 15,360 gates between them, where
 each column had a flag of its own, so layout has to buffer them as it already buffers the word
-valid that enables all 29,790 column flops. Neither unit has been synthesized again, because
-synthesis runs are made elsewhere, so the mapped figures above are from the old RTL.
+valid that enables all 29,790 column flops. ``make synth-syn`` on the reworked RTL gives 357,181 cells and
+68,002 flops, against 477,956 and 70,426 before, 25% fewer cells. Its worst flop-to-flop path
+now runs from ``syn_info_col_s1`` to ``syn_sum_first_s2`` in ``cgf_syn_irow`` (19 levels,
++2,105 ps), where it was 24 levels into ``syn_pow_next_s2`` before.
 
 The rest was left as it is. Each bitmap bank needs its own clear, write XOR and 32-to-1 line
 select, because its read data is its own, and these are 290,000 of the buffer's cells. The flip

@@ -105,10 +105,10 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 
 | Unit | Cells | Worst setup slack | Synthesis target |
 |---|---|---|---|
-| `cgf_enc` | 443,580 | +1,980 ps | `make synth-enc` |
+| `cgf_enc` | 443,560 | +1,994 ps, hold +29.8 ps | `make synth-enc` |
 | `cgf_txf` | 34,214 | +1,386 ps, +2,140 ps flop to flop | `make synth-txf` |
 | `cgf_rxa` | 54,643 | +1,843 ps, +1,904 ps flop to flop | `make synth-rxa` |
-| `cgf_syn` | 477,956 (before the area rework) | +1,846 ps | `make synth-syn` |
+| `cgf_syn` | 357,181 | +1,977 ps, +2,105 ps flop to flop | `make synth-syn` |
 | `cgf_bch` | 327,695 | +1,946 ps | `make synth-bch` |
 | `cgf_buf` | 913,995 (before the area rework) | +1,736 ps | `make synth-buf` |
 | `cgf_itr` own logic, `cgf_itr_state` and `cgf_itr_flip` as black boxes | 279,612, about 171,000 of them logic | +1,533 ps, +2,452 ps flop to flop | `make synth-itr-own` |
