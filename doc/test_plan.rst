@@ -1497,6 +1497,12 @@ Two cuts were tried and not kept, because neither could be measured to the end. 
 
 Every row of the table is run by ``make mutants`` in CI, and a row passes only when it is killed.
 
+After the unit build levels of "Optimization levels of the unit builds", the targets outside the top and regenerator runs were timed again in a working tree, with ``make -j2``, the same shell wrapper and a load of 10 to 20 on 8 cores. ``elab`` took 195 CPU s and ``lint`` 145 s. The unit levels of ``elab`` take 183 s of it (``cgf_itr`` 69 s, ``cgf_rs`` 30 s, ``cgf_buf`` 28 s, ``cgf_enc`` 19 s, ``cgf_rvt`` 15 s and ``cgf_syn`` 13 s), and reading the whole of ``rtl/cgf_core.f`` is a small part of each, because ``read_slang`` elaborates only the named top (the ``cgf_csr`` level takes 0.4 s in all). In ``cgf_itr`` the time goes to the elaboration itself (27 s), ``check`` (14 s) and ``opt_clean`` (12 s), so one read shared by several units would save nothing. The Verilator runs of the two tops take 48 and 49 s of ``lint``. One Verilator run over both tops took 98 s and reported ``VARHIDDEN`` on the shared include files, which the two runs do not. A run without the DFG passes (``-fno-dfg``) took 34 s but reported ``UNOPTFLAT`` on three vectors (``tree_shift`` in ``cgf_rxa_fas``, ``enc_rot_bit`` and ``enc_rot_en`` in ``cgf_enc_col``), whose loops through single bits the DFG passes resolve. Both were left out.
+
+Timed as one process tree, ``make mutants`` took 428 CPU s (357 user, 71 system) in that working tree with ``MUTANT_JOBS=2`` after the unit builds, and all 30 were killed. ccache served 531 of the 568 compiles of the copies. Of the 37 misses, two were the joined file of the ``test-rs`` build that both of its mutants change (see "Output groups of the RS build"). A clean clone of the tree, whose unit targets took 991 CPU s from an empty compiler cache with ``make -j2``, gave 383 CPU s for ``make mutants`` (306 user, 77 system) with ``MUTANT_JOBS=2``, all 30 killed, with 41 misses in 568 compiles. The shell wrapper reaches Verilator's own make and the make of every copy through ``MAKEFLAGS``, so a copy's compiles are logged inside its build line and again as lines of their own. A sum of recipe lines therefore counts the builds of the copies more than once, which the split of 89425d3 above may do for ``mutants``.
+
+The ten terminal tests with a commit-driven change were looked at again. Our transmitter reaches RS only through a commit, with a lead of 32 to 62 blocks, because the active modes are cleared only by both resets and no reset or register sets them to RS. ``+far_rs`` changes only what the receiver sees. Each of the ten checks a switch, needs our own transmitter in RS or needs super-FEC and RS blocks on one receive line (see "Run time of the top tests"), so none was shortened.
+
 Top testbench builds
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1681,3 +1687,28 @@ Most unit testbenches compile their fast path at -O0 (``VERILATOR_UNIT_OPT``) be
      - 44.0
 
 The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on 8 cores) moves a build by up to about 20%, so each level was also compared side by side in a second tree with an empty compiler cache: ``test-rs`` 118 against 148 CPU seconds, ``test-enc`` 53 against 60, ``test-txf`` 31 against 48, ``test-pm`` 124 against 159. The -O0 build of ``test-buf`` was also tried there, and its slower runs made it 156 CPU seconds against 118 at -O1. The 14 mutants of these units and of ``cgf_scr_key`` (``scripts/mutants_run.sh enc txf rs buf pm scr`` with ``MUTANT_JOBS=3``, seeded from each tree's own unit builds) took 197 CPU seconds against 259, and all 14 were killed in both. -O1 was also tried on ``test-bch`` (82 against 79 CPU seconds for its two builds and runs) and on the reduced ``test-itr`` build (86 against 55) and not kept. The other unit targets were left at their levels, because their runs are short next to their builds (``test-itr`` and ``test-rvt`` compile at -O1, whose runs at -O0 were found too slow earlier).
+
+Output groups of the RS build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator joins the generated files of a build into as many compile units as it has build jobs (``-j 2``, so two for the fast code and two for the start-up code). A mutant changes one of these joined files, and a copy then recompiles half of the fast code of its testbench, which ccache cannot serve. The ``test-rs`` build is the only one where this is expensive, because its two mutants (M29, M30) land in a joined file of about 9 MB of C++ at -O1. It is now built with ``--output-groups 0``, so each of its 22 fast files is a compile unit of its own and a copy recompiles one of them.
+
+The figures below are CPU seconds (user plus system) in a working tree at a load of 10 to 16 on 8 cores. The builds started from an empty private compiler cache each, one after the other. The mutants ran with ``MUTANT_JOBS=2`` and the unit builds of the tree in the shared cache, and the figure is the ``make test-rs`` of each copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Two joined files
+     - One file each
+   * - ``test-rs`` build, empty cache
+     - 94.3
+     - 112.0
+   * - M29 copy
+     - 61.5
+     - 26.7
+   * - M30 copy
+     - 57.9
+     - 23.5
+
+Both mutants were killed in both forms, and ``test-rs`` passed with the same report. In a clean clone, after its own ``make mutants``, the RS build in single files took 94 CPU s with the Verilator run-time objects in the cache, and ``scripts/mutants_run.sh rs`` took 35 s for both copies. The build costs about 18 s more, within the spread of that load, and the two copies about 69 s less. The other builds were left joined. Their mutants changed files that are not joined (``cgf_bch``, ``cgf_rxa``, ``cgf_syn``, ``cgf_pm``, ``cgf_txf``, ``cgf_csr``) or a joined file of a small -O0 build (the reduced ``test-itr``), and the top and regenerator builds have no mutants.
