@@ -1691,7 +1691,7 @@ The five targets took 348 CPU seconds against 538. The machine load (16 to 24 on
 Output groups of the RS build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator joins the generated files of a build into as many compile units as it has build jobs (``-j 2``, so two for the fast code and two for the start-up code). A mutant changes one of these joined files, and a copy then recompiles half of the fast code of its testbench, which ccache cannot serve. The ``test-rs`` build is the only one where this is expensive, because its two mutants (M29, M30) land in a joined file of about 9 MB of C++ at -O1. It is now built with ``--output-groups 0``, so each of its 22 fast files is a compile unit of its own and a copy recompiles one of them.
+Verilator joins the generated files of a large build into as many compile units as it has build jobs (``-j 2``, so two for the fast code and two for the start-up code). A mutant changes one of these joined files, and a copy then recompiles half of the fast code of its testbench, which ccache cannot serve. The ``test-rs`` build is the only one where this is expensive, because its two mutants (M29, M30) land in a joined file of about 9 MB of C++ at -O1. It is now built with ``--output-groups 0``, so each of its 22 fast files is a compile unit of its own and a copy recompiles one of them.
 
 The figures below are CPU seconds (user plus system) in a working tree at a load of 10 to 16 on 8 cores. The builds started from an empty private compiler cache each, one after the other. The mutants ran with ``MUTANT_JOBS=2`` and the unit builds of the tree in the shared cache, and the figure is the ``make test-rs`` of each copy.
 
