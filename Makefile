@@ -161,13 +161,13 @@ $(RVT_BUILD)/tb_rvt: dv/coverage/rvt.vlt
 $(TOP_BIN): COV_CHECK = dv/checkers/cgf_cov_gearbox.sv
 $(BCH_OUT)/full/Vtb_bch: COV_CHECK = dv/checkers/cgf_cov_bch.sv
 $(ITR_OUT)/tb_itr: COV_CHECK = dv/checkers/cgf_cov_itr.sv
-$(RVT_BUILD)/tb_rvt: COV_CHECK = dv/checkers/cgf_cov_rvt.sv
+$(RVT_BUILD)/tb_rvt: COV_CHECK = dv/checkers/cgf_cov_rvt.sv dv/checkers/cgf_cov_itr.sv
 $(BUILD)/rxa/Vtb_cgf_rxa: COV_CHECK = dv/checkers/cgf_cov_rxa.sv
 $(BUILD)/txf/Vtb_cgf_txf: COV_CHECK = dv/checkers/cgf_cov_txf.sv
 $(TOP_BIN): dv/checkers/cgf_cov_gearbox.sv
 $(BCH_OUT)/full/Vtb_bch: dv/checkers/cgf_cov_bch.sv
 $(ITR_OUT)/tb_itr: dv/checkers/cgf_cov_itr.sv
-$(RVT_BUILD)/tb_rvt: dv/checkers/cgf_cov_rvt.sv
+$(RVT_BUILD)/tb_rvt: dv/checkers/cgf_cov_rvt.sv dv/checkers/cgf_cov_itr.sv
 $(BUILD)/rxa/Vtb_cgf_rxa: dv/checkers/cgf_cov_rxa.sv
 $(BUILD)/txf/Vtb_cgf_txf: dv/checkers/cgf_cov_txf.sv
 

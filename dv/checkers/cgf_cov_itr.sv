@@ -73,7 +73,8 @@ module cgf_cov_itr (
   C11_row1015 : cover property (@(posedge clk) disable iff (!rst_n) row1015_q);
   C11_col1022 : cover property (@(posedge clk) disable iff (!rst_n) col1022_q);
 
-  // Three undos and three new flips in each of the 16 lanes
+  // Three undos and three new flips on six distinct rows in each of the 16 lanes. A lane that flips
+  // a row it has just undone shows neither in the matrix, so 96 events alone do not hit this.
   C12_full_group : cover property (@(posedge clk) disable iff (!rst_n) full_group_q);
 
 endmodule

@@ -7,7 +7,7 @@
 #include "cgf_model.h"
 #include "cgf_top_case.h"
 
-#define MAX_ERRORS 128
+#define MAX_ERRORS 256
 #define MAX_TRIES 100000
 
 /* The cases keep to information rows and columns away from row 0, so every flip shows on m_axis */
@@ -18,6 +18,10 @@
 
 #define FULL_GROUP 20
 #define TURNOVER_GROUP 40
+#define DISTINCT_GROUP 30
+#define DISTINCT_TIES 6
+#define DISTINCT_SPARE 15
+#define JUNK_COLS 4
 
 typedef struct {
   int count;
@@ -84,6 +88,20 @@ static int column_decode(const int *rows, int count, int *out) {
   return nerr;
 }
 
+static int column_fails(const int *rows, int count) {
+  int unused[3];
+  return column_decode(rows, count, unused) < 0;
+}
+
+static int row_fails(int row, const int *cols, int count) {
+  uint32_t syn = 0;
+  int degree[3];
+  int nerr;
+  int i;
+  for (i = 0; i < count; i++) syn ^= cgf_syn_of_degree(CGF_ROW_DEG_MAX - cols[i]);
+  return cgf_bch_decode(syn, cgf_row_len(row), &nerr, degree) != 0;
+}
+
 /* Three rows in the information area that a column holding errors on rows[] miscorrects to */
 static int miscorrects_inside(const int *rows, int count, int *target) {
   int i;
@@ -110,10 +128,11 @@ static int run_case(const error_set *set) {
 }
 
 static void print_events(const char *name, int tries) {
-  printf("%s: candidate %d, undos %d, records %d, full groups %d, turnovers %d, last-pass vetoes %d, marks %d, "
-         "flips %d, flagged %d, differs with reverting off %d\n",
+  printf("%s: candidate %d, undos %d, records %d, full groups %d (%d with 96 set bits), turnovers %d, "
+         "last-pass vetoes %d, marks %d, flips %d, flagged %d, differs with reverting off %d\n",
          name, tries, cgf_top_case_events(CASE_UNDOS), cgf_top_case_events(CASE_RECORDS),
-         cgf_top_case_events(CASE_FULL_GROUPS), cgf_top_case_events(CASE_TURNOVERS),
+         cgf_top_case_events(CASE_FULL_GROUPS), cgf_top_case_events(CASE_DISTINCT_GROUPS),
+         cgf_top_case_events(CASE_TURNOVERS),
          cgf_top_case_events(CASE_LAST_VETOES), cgf_top_case_events(CASE_MARKS), cgf_top_case_events(CASE_FLIPS),
          cgf_top_case_events(CASE_UNCORR), cgf_top_case_events(CASE_DIFFERS));
 }
@@ -161,6 +180,120 @@ static int build_full_group(error_set *set, char *how, size_t how_size) {
              "one error each at columns %d %d %d, candidate %d",
              rows[0], rows[1], rows[2], rows[3], cols[0], cols[15], FULL_GROUP, target[0], target[1], target[2],
              singles[0], singles[1], singles[2], tries);
+    return 0;
+  }
+  return 1;
+}
+
+/* Sixteen columns that each undo three flips in column pass 2 and then flip three other rows, so that the
+   group's flip matrix holds 96 set bits. Column c holds errors on a tie row g and on three rows Q, where
+   T, g and Q form a column codeword of weight 7. Column pass 1 miscorrects every column of the group to
+   the rows T, which row pass 1 has just cleaned, so T then holds 16 tentative flips, fails and is marked.
+   Row pass 2 corrects g, whose extra errors lone columns took out in column pass 1, so column pass 2
+   undoes T and decodes Q. A tie row serves at most three columns, and the rows Q keep failing on errors
+   in junk columns that never decode. */
+static int build_distinct_group(error_set *set, char *how, size_t how_size) {
+  static const int ties[DISTINCT_TIES] = {3, 3, 3, 3, 3, 1};
+  int cols[16];
+  int tries;
+  int i;
+
+  for (i = 0; i < 16; i++) cols[i] = DISTINCT_GROUP * 16 + i;
+  if (!row_fails(ROW_FIRST, cols, 16)) return 1;
+
+  for (tries = 1; tries <= MAX_TRIES; tries++) {
+    int used[3 + 4 * DISTINCT_TIES];
+    int target[3];
+    int tie[DISTINCT_TIES];
+    int quad[DISTINCT_TIES][3];
+    int spare[DISTINCT_SPARE];
+    int *junk = spare + DISTINCT_SPARE - JUNK_COLS;
+    int junk_rows[JUNK_COLS][3 * DISTINCT_TIES];
+    int junk_count[JUNK_COLS] = {0};
+    int used_count = 3;
+    int next_spare = 3;
+    int first_col = 0;
+    int ok = 1;
+    int j;
+    int k;
+
+    pick_distinct(target, 3, ROW_FIRST, ROW_LAST, NULL, 0);
+    memcpy(used, target, sizeof(target));
+    for (j = 0; j < DISTINCT_TIES && ok; j++) {
+      int attempt;
+      ok = 0;
+      for (attempt = 0; attempt < 1000 && !ok; attempt++) {
+        int rows[4] = {target[0], target[1], target[2], 0};
+        pick_distinct(&rows[3], 1, ROW_FIRST, ROW_LAST, used, used_count);
+        if (!miscorrects_inside(rows, 4, quad[j]) || contains(used, used_count, quad[j][0]) ||
+            contains(used, used_count, quad[j][1]) || contains(used, used_count, quad[j][2]))
+          continue;
+        tie[j] = rows[3];
+        used[used_count++] = tie[j];
+        for (i = 0; i < 3; i++) used[used_count++] = quad[j][i];
+        ok = 1;
+      }
+    }
+    if (!ok) continue;
+
+    pick_distinct(spare, DISTINCT_SPARE, COL_FIRST, COL_LAST, cols, 16);
+    set->count = 0;
+
+    /* T: one error each that row pass 1 corrects */
+    for (i = 0; i < 3; i++) add(set, target[i], spare[i]);
+
+    for (j = 0; j < DISTINCT_TIES && ok; j++) {
+      const int *group_cols = cols + first_col;
+      int lone = 4 - ties[j];
+      int row_cols[4];
+
+      /* Tie row: its group columns and lone columns, failing in row pass 1 */
+      memcpy(row_cols, group_cols, ties[j] * sizeof(int));
+      memcpy(row_cols + ties[j], spare + next_spare, lone * sizeof(int));
+      if (!row_fails(tie[j], row_cols, 4)) {
+        ok = 0;
+        break;
+      }
+      for (i = 0; i < 4; i++) add(set, tie[j], row_cols[i]);
+      next_spare += lone;
+
+      /* Rows Q: the same group columns and most junk columns, failing in both row passes. A junk column
+         must hold enough errors to fail as well, so the largest subsets are tried first. */
+      for (i = 0; i < 3; i++) {
+        int q = quad[j][i];
+        int mask;
+        int found = 0;
+        for (mask = (1 << JUNK_COLS) - 1; mask > 0 && !found; mask--) {
+          int q_cols[3 + JUNK_COLS];
+          int count = ties[j];
+          memcpy(q_cols, group_cols, ties[j] * sizeof(int));
+          for (k = 0; k < JUNK_COLS; k++)
+            if (mask & (1 << k)) q_cols[count++] = junk[k];
+          if (count < 4 || !row_fails(q, q_cols, count)) continue;
+          for (k = 0; k < count; k++) add(set, q, q_cols[k]);
+          for (k = 0; k < JUNK_COLS; k++)
+            if (mask & (1 << k)) junk_rows[k][junk_count[k]++] = q;
+          found = 1;
+        }
+        if (!found) ok = 0;
+      }
+      first_col += ties[j];
+    }
+    if (!ok || next_spare > DISTINCT_SPARE - JUNK_COLS) continue;
+    for (k = 0; k < JUNK_COLS; k++)
+      if (junk_count[k] && !column_fails(junk_rows[k], junk_count[k])) ok = 0;
+    if (!ok) continue;
+
+    run_case(set);
+    if (cgf_top_case_events(CASE_DISTINCT_GROUPS) < 1) continue;
+
+    print_events("revert_distinct_group.txt", tries);
+    snprintf(how, how_size,
+             "Columns %d to %d (group %d) miscorrected to rows %d %d %d in column pass 1, each tied to one of "
+             "rows %d %d %d %d %d %d, which row pass 2 corrects, so column pass 2 undoes the three rows and "
+             "decodes three others in every column, candidate %d",
+             cols[0], cols[15], DISTINCT_GROUP, target[0], target[1], target[2], tie[0], tie[1], tie[2], tie[3],
+             tie[4], tie[5], tries);
     return 0;
   }
   return 1;
@@ -345,6 +478,13 @@ int main(int argc, char **argv) {
   rng_state = 3;
   if (build_last_veto(&set, how, sizeof(how)) || write_case(argv[1], "top_revert_veto.txt", how, &set)) {
     printf("FAIL: no last-pass veto case found\n");
+    failed = 1;
+  }
+
+  rng_state = 4;
+  if (build_distinct_group(&set, how, sizeof(how)) ||
+      write_case(argv[1], "revert_distinct_group.txt", how, &set)) {
+    printf("FAIL: no distinct full-group case found\n");
     failed = 1;
   }
 

@@ -64,7 +64,7 @@ static int record_rows(int pass, int col, int *rows) {
 }
 
 /* Corrections that column c applied in column pass k, from the column syndrome after its undos */
-static int new_flips(int pass, int col) {
+static int new_flip_rows(int pass, int col, int *flipped) {
   int rows[ENTRIES];
   int count = undo_rows(pass, col, rows);
   uint32_t syn = cgf_dec_snap_col(dec_on, 2 * pass - 1, col);
@@ -75,7 +75,25 @@ static int new_flips(int pass, int col) {
   for (e = 0; e < count; e++) syn ^= cgf_syn_of_degree(CGF_COL_DEG_MAX - rows[e]);
   if (!syn || cgf_dec_snap_col(dec_on, 2 * pass, col) != 0) return 0;
   if (cgf_bch_decode(syn, cgf_col_len(col), &nerr, degree)) return 0;
+  for (e = 0; e < nerr; e++) flipped[e] = CGF_COL_DEG_MAX - degree[e];
   return nerr;
+}
+
+static int new_flips(int pass, int col) {
+  int flipped[ENTRIES];
+  return new_flip_rows(pass, col, flipped);
+}
+
+/* Three undos and three new flips on other rows, six set bits in the column's line of the flip matrix */
+static int distinct_lane(int pass, int col) {
+  int undone[ENTRIES];
+  int flipped[ENTRIES];
+  int e;
+
+  if (undo_rows(pass, col, undone) != ENTRIES || new_flip_rows(pass, col, flipped) != ENTRIES) return 0;
+  for (e = 0; e < ENTRIES; e++)
+    if (has_row(undone, ENTRIES, flipped[e])) return 0;
+  return 1;
 }
 
 /* New records of pass k in a column that pass k+1 then undoes */
@@ -106,6 +124,7 @@ static void count_events(void) {
       int first = group * GROUP_LANES;
       int last = first + GROUP_LANES > CGF_COLS ? CGF_COLS : first + GROUP_LANES;
       int full = 1;
+      int distinct = last - first == GROUP_LANES;
       int undos = 0;
       int records = 0;
       int turned = 0;
@@ -117,11 +136,13 @@ static void count_events(void) {
         undos += col_undos;
         records += col_records;
         full &= col_undos == ENTRIES && new_flips(pass, col) == ENTRIES;
+        distinct &= distinct_lane(pass, col);
         turned |= turnover(pass, col);
       }
       events[CASE_UNDOS] += undos;
       events[CASE_RECORDS] += records;
       events[CASE_FULL_GROUPS] += full;
+      events[CASE_DISTINCT_GROUPS] += distinct;
       events[CASE_TURNOVERS] += undos > 0 && records > 0 && turned;
     }
   }

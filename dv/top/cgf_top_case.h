@@ -16,7 +16,8 @@ extern "C" {
 #define CASE_FLIPS 6
 #define CASE_UNCORR 7
 #define CASE_DIFFERS 8
-#define CASE_KINDS 9
+#define CASE_DISTINCT_GROUPS 9
+#define CASE_KINDS 10
 
 void cgf_top_case_clear(void);
 void cgf_top_case_add(int row, int col);

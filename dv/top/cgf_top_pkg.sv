@@ -77,7 +77,8 @@ package cgf_top_pkg;
     CASE_MARKS,
     CASE_FLIPS,
     CASE_UNCORR,
-    CASE_DIFFERS
+    CASE_DIFFERS,
+    CASE_DISTINCT_GROUPS
   } case_event_e;
 
   // Block landmarks in line words from the block's first word

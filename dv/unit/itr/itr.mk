@@ -37,16 +37,18 @@ test-itr: test-itr-small $(ITR_OUT)/tb_itr
 		| tee $(ITR_OUT).log
 	@grep -q '^PASS tb_itr' $(ITR_OUT).log
 
-# Reduced build (GF(2^5), 16 by 16) against the testbench reference, without the C model. Its C++
-# is compiled without optimization, which saves more build time than the run loses.
-ITR_SMALL_OUT := $(ITR_BUILD)/small_$(ITR_BCH)
+# Reduced build (GF(2^5), 16 by 16) against the testbench reference, without the C model. It always
+# runs with the solver unit, which the full build replaces by the testbench model. Its C++ is
+# compiled without optimization, which saves more build time than the run loses.
+ITR_SMALL_OUT := $(ITR_BUILD)/small
+ITR_SMALL_BCH_SRC := $(wildcard rtl/bch/*.v)
 
-$(ITR_SMALL_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_BCH_SRC) $(wildcard rtl/include/*.vh rtl/itr/*.vh)
+$(ITR_SMALL_OUT)/tb_itr: $(ITR_RTL) $(ITR_TB) $(ITR_SMALL_BCH_SRC) $(wildcard rtl/include/*.vh rtl/itr/*.vh)
 	@mkdir -p $(ITR_BUILD)
 	$(VERILATOR) --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-		--x-assign unique --x-initial unique $(ITR_INC) $(ITR_DEFS) +define+CGF_SMALL \
+		--x-assign unique --x-initial unique $(ITR_INC) +define+ITR_REAL_BCH +define+CGF_SMALL \
 		--top-module tb_itr -Mdir $(ITR_SMALL_OUT) -o tb_itr \
-		$(VERILATOR_UNIT_OPT) $(ITR_TB) $(ITR_RTL) $(ITR_BCH_SRC)
+		$(VERILATOR_UNIT_OPT) $(ITR_TB) $(ITR_RTL) $(ITR_SMALL_BCH_SRC)
 
 test-itr-small: $(ITR_SMALL_OUT)/tb_itr
 	$(ITR_SMALL_OUT)/tb_itr +verilator+seed+$(ITR_SEED) +verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,itr-small) \

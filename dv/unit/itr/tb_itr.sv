@@ -278,6 +278,8 @@ module tb_itr;
   endfunction
 
   // Flip monitor
+  int vz_edge_flips = 0;
+
   always @(negedge clk) begin
     if (rst_n && itr_flip_valid) begin
       if (!monitor_on) fail_msg("flip matrix outside a decode");
@@ -294,6 +296,7 @@ module tb_itr;
               c = itr_flip_col ? lane : x;
               if (!in_array(r, c)) fail_msg($sformatf("flip outside the array at (%0d,%0d)", r, c));
               else toggle(resid_rtl, key(r, c));
+              if (itr_flip_col && r == 1 && c == VZ - 1) vz_edge_flips++;
             end
           end
         end
@@ -405,6 +408,7 @@ module tb_itr;
     bit ok_a, ok_b, ok_c;
     int cut_after_b;  // cut by buf_rd_start this many cycles after hand_b, or -1
     int cut_after_c;  // same, counted from hand_c
+    bit cut_at_c;  // buf_rd_start in the cycle of hand_c, which is then rejected
     int reset_after_c;  // datapath reset this many cycles after hand_c, or -1
     int outcome;  // 0 compare only, 1 must end clean, 2 must end flagged
   } blk_opt_t;
@@ -417,6 +421,7 @@ module tb_itr;
     o.ok_c = 1;
     o.cut_after_b = -1;
     o.cut_after_c = -1;
+    o.cut_at_c = 0;
     o.reset_after_c = -1;
     o.outcome = outcome;
     return o;
@@ -508,9 +513,30 @@ module tb_itr;
     syn_hand_ok = decoded;
     syn_hand_c = 1;
     c_cycle = cyc;
+    if (o.cut_at_c) begin
+      buf_rd_start = 1;
+      buf_rd_slot  = slot;
+    end
     tick();
     syn_hand_c = 0;
+    buf_rd_start = 0;
     scramble_buses();
+
+    // The cut is reported first and the rejected block one cycle later
+    if (o.cut_at_c) begin
+      if (itr_blk_done !== 1 || itr_blk_slot !== slot || !itr_blk_decoded || !itr_blk_uncorr)
+        fail_msg($sformatf("%s: cut did not report done with decoded and uncorr", o.name));
+      tick();
+      if (itr_blk_done !== 1 || itr_blk_slot !== slot || itr_blk_decoded !== 0)
+        fail_msg($sformatf("%s: rejected block not reported one cycle after the cut", o.name));
+      tick(DECODE_CYCLES);
+      if (done_seen != dones0 + 2 || start_seen != starts0)
+        fail_msg($sformatf(
+                 "%s: start/done count %0d/%0d", o.name, start_seen - starts0, done_seen - dones0));
+      monitor_on = 0;
+      $display("  %-28s cut at hand_c, %0d errors", o.name, errors - err0);
+      return;
+    end
 
     if (!decoded) begin
       if (itr_blk_done !== 1 || itr_blk_decoded !== 0 || itr_blk_slot !== slot)
@@ -712,6 +738,28 @@ module tb_itr;
     foreach (rows[i]) foreach (cols[j]) add_err(rows[i], cols[j]);
   endfunction
 
+  // Row 1 with (1, VZ-1) and three other errors on which its decode fails, each column holding only
+  // its own error, so the columns correct them. Column VZ-1 then flips row 1 at degree ROWS-2, the top
+  // degree of a column under a virtual zero.
+  function automatic void vz_edge_pattern();
+    int cols[4];
+    logic [SW-1:0] s;
+    bit fail;
+    int nerr;
+    int deg[3];
+    cols[0] = VZ - 1;
+    do begin
+      s = syn_deg(COLS - 1 - cols[0]);
+      for (int j = 1; j < 4; j++) begin
+        cols[j] = VZ + 250 * (j - 1) + $urandom_range(249);
+        s ^= syn_deg(COLS - 1 - cols[j]);
+      end
+      bch_solve(s, row_len(1), fail, nerr, deg);
+    end while (!fail);
+    err_map.delete();
+    foreach (cols[j]) add_err(1, cols[j]);
+  endfunction
+
   // Undos and vetoes at random in column passes, up to three undo rows per column
   function automatic void random_plans(int columns, int vetoes);
     for (int i = 0; i < columns; i++) begin
@@ -786,6 +834,11 @@ module tb_itr;
     o.reset_after_c = TAIL_CYCLES + HP_CYCLES + 3;
     run_random(60, 0, o);
     run_random(30, 3, opt("correctable after reset", 1));
+
+    o = opt("cut at hand_c");
+    o.cut_at_c = 1;
+    run_random(30, 3, o);
+    run_random(30, 3, opt("correctable after cut at C", 1));
 
     err_map.delete();
     heavy_rows(2, 4, 3, 7);
@@ -862,6 +915,23 @@ module tb_itr;
     o.reset_after_c = TAIL_CYCLES + HP_CYCLES + 50;
     run_random(2500, 0, o);
     run_random(500, 3, opt("correctable after reset", 1));
+
+    // Readout start of the block in the cycle of its handoff C, so C is rejected by the cut
+    o = opt("cut at hand_c");
+    o.cut_at_c = 1;
+    run_random(400, 3, o);
+    run_random(400, 3, opt("correctable after cut at C", 1));
+
+    // A column flip at row 1 of column 153, under the last virtual zero, decoded as in the C model
+    vz_edge_pattern();
+    vz_edge_flips = 0;
+    run_block(opt("row 1 under the last zero", 1));
+    if (vz_edge_flips != 1)
+      fail_msg($sformatf("%0d column flips at (1,%0d), expected 1", vz_edge_flips, VZ - 1));
+`ifdef ITR_MODEL
+    if (cgf_dpi_dec_flip(model_dec, 1, VZ - 1) != 1)
+      fail_msg($sformatf("C model does not flip (1,%0d)", VZ - 1));
+`endif
 
     // Random blocks at a few error counts
     foreach (error_counts[i]) begin

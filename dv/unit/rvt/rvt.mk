@@ -8,6 +8,8 @@ RVT_TB := dv/unit/itr/itr_tb_pkg.sv dv/unit/itr/itr_bch_model.sv dv/checkers/cgf
 RVT_SEED ?= 1
 # Seeded model blocks per BER
 RVT_BLOCKS ?= 2
+# Column-pass group with 96 set bits in its flip matrix (make top-cases)
+RVT_DISTINCT_CASE := dv/tests/cases/revert_distinct_group.txt
 
 RVT_LINT_WAIVE := -Wno-UNUSEDPARAM
 
@@ -25,8 +27,8 @@ $(RVT_BUILD)/tb_rvt: $(RVT_RTL) $(RVT_ITR_RTL) $(RVT_TB) $(MODEL_DPI_LIB) \
 		$(RVT_TB) $(RVT_ITR_RTL) $(RVT_RTL) $(CURDIR)/$(MODEL_DPI_LIB)
 
 test-rvt: test-rvt-small $(RVT_BUILD)/tb_rvt
-	$(RVT_BUILD)/tb_rvt +blocks=$(RVT_BLOCKS) +verilator+seed+$(RVT_SEED) +verilator+rand+reset+2 $(UNIT_PLUSARGS) \
-		$(call cov_run,rvt) | tee $(RVT_BUILD)/tb_rvt.log
+	$(RVT_BUILD)/tb_rvt +blocks=$(RVT_BLOCKS) +distinct_case=$(RVT_DISTINCT_CASE) +verilator+seed+$(RVT_SEED) \
+		+verilator+rand+reset+2 $(UNIT_PLUSARGS) $(call cov_run,rvt) | tee $(RVT_BUILD)/tb_rvt.log
 	@grep -q '^PASS tb_rvt' $(RVT_BUILD)/tb_rvt.log
 
 # Reduced build: cgf_rvt alone against the reverting rules, then a structural check of the netlist

@@ -178,8 +178,12 @@ module tb_rvt;
   chandle model_dec;
   int model_uncorr, model_ones, model_zeros;
 
+  // Column-pass groups whose flip matrix holds 96 set bits
+  int full_seen = 0;
+
   always @(negedge clk) begin
     if (rst_n && itr_flip_valid && monitor_on) begin
+      if (itr_flip_col && $countones(itr_flip_map) == 3 * 2 * NSOLV) full_seen++;
       for (int k = 0; k < NSOLV; k++) begin
         logic [1023:0] line;
         line = rvt_flip_map[1024*k+:1024];
@@ -346,6 +350,38 @@ module tb_rvt;
                          model_dead(half_passes)));
   endfunction
 
+  // Groups of the model's decode in which every lane undoes three rows and then flips three others.
+  // The new flips are decoded from the column syndrome before the pass with the undos folded in.
+  function automatic int model_full_groups();
+    int groups = 0;
+    for (int pass = 2; pass <= PASSES; pass++) begin
+      for (int g = 0; g < COLS / NSOLV; g++) begin
+        bit full = 1;
+        for (int k = 0; k < NSOLV && full; k++) begin
+          int c = g * NSOLV + k;
+          int undone[3];
+          int syn, nerr, fail;
+          int deg[3];
+          syn = cgf_dpi_dec_snap_col(model_dec, 2 * pass - 1, c);
+          for (int e = 0; e < 3; e++) begin
+            undone[e] = cgf_dpi_dec_undo(model_dec, pass, c, e);
+            if (undone[e] < 0) full = 0;
+            else syn ^= cgf_dpi_syn_of_degree(ROWS - 1 - undone[e]);
+          end
+          if (!full || syn == 0 || cgf_dpi_dec_snap_col(model_dec, 2 * pass, c) != 0) full = 0;
+          else begin
+            fail = cgf_dpi_bch_decode(syn, cgf_dpi_col_len(c), nerr, deg[0], deg[1], deg[2]);
+            if (fail != 0 || nerr != 3) full = 0;
+            for (int e = 0; e < 3 && full; e++)
+            if (ROWS - 1 - deg[e] inside {undone[0], undone[1], undone[2]}) full = 0;
+          end
+        end
+        groups += full;
+      end
+    end
+    return groups;
+  endfunction
+
   function automatic void check_syndromes(string where, int boundary);
     int bad = 0;
     for (int r = 0; r < ROWS; r++)
@@ -413,6 +449,8 @@ module tb_rvt;
   int records_total = 0;
   int blocks_compared = 0;
   int dead_blocks = 0;
+  int model_full = 0;
+  int full_total = 0;
 
   task automatic run_block(blk_opt_t o);
     int c_cycle;
@@ -428,6 +466,7 @@ module tb_rvt;
     flips.delete();
     undo_seen.delete();
     veto_seen.delete();
+    full_seen = 0;
     monitor_on = 1;
 
     // Handoffs and column parity, as cgf_syn delivers them
@@ -550,6 +589,11 @@ module tb_rvt;
                  bad
                  ));
       check_dead(where, HALF_PASSES);
+      model_full = model_full_groups();
+      full_total += full_seen;
+      if (full_seen != model_full)
+        fail_msg($sformatf("%s: %0d column-pass groups with 96 set bits, model %0d", where, full_seen,
+                           model_full));
       if ((itr_blk_uncorr | rvt_blk_dead) !== model_uncorr[0])
         fail_msg($sformatf("%s: uncorr %0d and dead %0d, model %0d", where, itr_blk_uncorr,
                            rvt_blk_dead, model_uncorr));
@@ -648,8 +692,31 @@ module tb_rvt;
     end
   endfunction
 
+  // Error pattern of a case file, one "row column" pair a line
+  function automatic void load_case(string path);
+    int fd, r, c;
+    string line;
+    err_map.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail_msg($sformatf("cannot open case file %s", path));
+      return;
+    end
+    while ($fgets(line, fd)) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d", r, c) != 2 || !in_array(r, c)) begin
+        fail_msg($sformatf("%s: bad line %s", path, line));
+        continue;
+      end
+      err_map[key(r, c)] = 1;
+    end
+    $fclose(fd);
+    if (err_map.size() == 0) fail_msg($sformatf("case file %s holds no error", path));
+  endfunction
+
   real bers[6] = '{3.0e-3, 3.4e-3, 3.76e-3, 4.0e-3, 4.2e-3, 4.4e-3};
   int blocks_per_ber = 2;
+  string distinct_case;
 
   initial begin
     blk_opt_t o;
@@ -691,6 +758,14 @@ module tb_rvt;
     mixed_pattern(1.0e-3, 184, '{790, 443, 718, 114}, '{303, 186, 98, 632});
     run_block(opt("pattern 184 at 1e-3", 3));
 
+    // Every lane of one column-pass group undoes three rows and flips three others, 96 set bits
+    if (!$value$plusargs("distinct_case=%s", distinct_case)) fail_msg("no +distinct_case file given");
+    else begin
+      load_case(distinct_case);
+      run_block(opt("96 flips in one group", 2));
+      if (model_full == 0) fail_msg("the distinct-group case shows no such group in the model");
+    end
+
     // A block cut in column pass 3 leaves no marks, and the next block decodes as the model does
     load_pattern(4.4e-3, 7);
     o = opt("cut in column pass 3");
@@ -724,8 +799,8 @@ module tb_rvt;
 
     tick(20);
     $display(
-        "tb_rvt: %0d undos (at most %0d in one column), %0d vetoes, %0d records, %0d cycles with a record read and write",
-        undo_total, undo_lane_max, veto_total, records_total, store_both);
+        "tb_rvt: %0d undos (at most %0d in one column), %0d vetoes, %0d records, %0d cycles with a record read and write, %0d column-pass groups with 96 set bits",
+        undo_total, undo_lane_max, veto_total, records_total, store_both, full_total);
     if (undo_total == 0 || veto_total == 0 || records_total == 0 || store_both == 0)
       fail_msg("reverting not exercised: undos, vetoes, records and store overlap must all occur");
     if (undo_stray != 0) fail_msg($sformatf("%0d cycles of undos without an issue", undo_stray));
