@@ -248,7 +248,7 @@ cgf_syn
 cgf_itr
 ~~~~~~~
 
-The scheduler is tested alone. The handoffs carry syndromes of error patterns worked out in the testbench, and the solver is a behavioral model with the ports and latency of ``cgf_bch`` (``make test-itr ITR_BCH=rtl`` puts ``cgf_bch`` in its place). The testbench drives ``rvt_undo`` and ``rvt_veto`` itself, and the C model runs with reverting off and is compared only on blocks with no planned undo or veto. The bound checker also holds the column-group announcement to exactly three cycles before the issue.
+The scheduler is tested alone. The handoffs carry syndromes of error patterns worked out in the testbench, and the solver is a behavioral model with the ports and latency of ``cgf_bch`` (``make test-itr ITR_BCH=rtl`` puts ``cgf_bch`` in its place). The reduced build always runs with ``cgf_bch``. The testbench drives ``rvt_undo`` and ``rvt_veto`` itself, and the C model runs with reverting off and is compared only on blocks with no planned undo or veto. The bound checker also holds the column-group announcement to exactly three cycles before the issue.
 
 .. list-table::
    :header-rows: 1
@@ -270,24 +270,24 @@ The scheduler is tested alone. The handoffs carry syndromes of error patterns wo
      - Errors in the column parity rows, in columns below 154, in row 0 next to the virtual zeros and in the array corners, rows with five errors, a 4x4 dead pattern (flagged) and a 4x4 pattern that miscorrects (compared with the reference only)
      - ``test-itr``
      - passing
+   * - Last virtual zero
+     - Row 1 holds errors at column 153 and three other columns, on which its decode fails, and each of those columns holds no other error. Column pass 1 then corrects (1, 153) at degree 1014, the highest valid degree of column 153, with a length of 1014 given to the solver. The block must end clean and equal to the C model, the model must flip (1, 153), and the flip matrix must show that flip exactly once, in a column pass (C11).
+     - ``test-itr``
+     - passing
    * - abandon
      - ``syn_hand_ok`` low at ``syn_hand_b`` (no start, no flips) and at ``syn_hand_c`` (after row pass 1): done without decode. ``rst_n`` in row pass 2. A correctable block after each ends clean.
      - ``test-itr``
      - passing
    * - Cut
-     - ``buf_rd_start`` in row pass 1 and in column pass 3: ``itr_blk_done`` with decoded and ``itr_blk_uncorr`` set, then a clean and a correctable block
-     - ``test-itr``
+     - ``buf_rd_start`` in row pass 1 and in column pass 3: ``itr_blk_done`` with decoded and ``itr_blk_uncorr`` set, then a clean and a correctable block. ``buf_rd_start`` for the waiting block in the cycle of its ``syn_hand_c`` (a readout that catches up with a paused block): the cut rejects the handoff, ``itr_blk_done`` comes with decoded and ``itr_blk_uncorr`` set, and one cycle later again with ``itr_blk_decoded`` low for the rejected block, with no ``itr_blk_start``. A correctable block follows. The reduced test runs the same case.
+     - ``test-itr``, ``test-itr-small``
      - passing
    * - undo-veto
      - Three undos in every lane of one column pass 1 group, undos in every other lane of a column pass 2 group, vetoes in column passes 1 and 7, against the reference decode
      - ``test-itr``
      - passing
-   * - full-group
-     - A column pass group with three undos and three new flips in all 16 columns (96 events) from ``cgf_rvt``
-     - ``test-itr``
-     - not built
    * - Reduced build
-     - ``cgf_itr`` at ``CGF_SMALL`` (16 by 16 array, four lanes) on 135 blocks with random errors, undo and veto plans, against the testbench's whole-pass reference decode and the syndrome invariant at every half-pass boundary
+     - ``cgf_itr`` with ``cgf_bch`` at ``CGF_SMALL`` (16 by 16 array, four lanes) on 137 blocks with random errors, undo and veto plans, against the testbench's whole-pass reference decode and the syndrome invariant at every half-pass boundary. The reduced array has a single info row, so row pass 1 has no hidden part at this size. The full build covers it.
      - ``test-itr-small``
      - passing
 
@@ -310,6 +310,10 @@ cgf_rvt
      - passing
    * - Cut and reset
      - ``buf_rd_start`` in column pass 3 leaves no marks and no snapshot, ``rst_n`` in row pass 3 clears every mark, the snapshot, the undo and veto outputs and ``sts_flip_oob``. The block after each matches the model.
+     - ``test-rvt``
+     - passing
+   * - Distinct full group
+     - The case ``revert_distinct_group.txt`` (``make top-cases``) on columns 480 to 495 (group 30). Each column holds errors on a tie row and on three rows Q that form a column codeword of weight 7 with three rows T, so column pass 1 miscorrects all 16 columns to T, which row pass 1 has just cleaned. T then holds 16 tentative flips, fails in row pass 2 and is marked, while row pass 2 corrects the tie rows, whose other errors lone columns took out in column pass 1. In column pass 2 every column undoes T and decodes Q, so the group's flip matrix holds 96 set bits (C12). On every block the testbench counts the column-pass matrices with 96 set bits and compares the count with the groups of the model's decode in which every lane undoes three rows and flips three others, worked out from the model's undos and column snapshots. The case block must have at least one such group and be flagged, with every check above equal to the model.
      - ``test-rvt``
      - passing
    * - Bounds
@@ -478,7 +482,7 @@ Terminal top
 
 Client traffic is looped from ``tx_line`` through the model's channel into ``rx_line``. Every top test compares every transmit line word with the model's transmitter (byte 13 of info word 0 included), and every output word and its TUSER flags with the model's decoded word (or the raw word, for the blocks allowed to pass undecoded), so info flips equal the model's. It also checks every word's delay against ``CGF_D_RX``, one encoder latency of at most 64 cycles and one block latency per run (a spread of at most 4J with jitter, at most 1,536 cycles), and reports the measured block latency. It compares ``sts_fec_mode_tx`` and ``sts_fec_pending`` with the model's transmitter at info slot 100 of every block, ``sts_fec_mode_rx`` with the model's receiver at line word 1,000 of every received block from block 2 on, and the RS counters with the model at the end of the run. The sub-test names are the ``TOP_TESTS`` of ``dv/top/top.mk``.
 
-The model decodes with its default reverting rules, as the RTL does (``+reverting=0`` selects plain decoding for a comparison run). ``sts_flip_oob`` must stay low in every run. A test with a case file first decodes the case alone in the model and fails if the case no longer shows the reverting events it was built for, so a change of the rules cannot leave a test that checks nothing. ``make top-cases`` rebuilds the three generated case files (``top_revert_full_group.txt``, ``top_revert_turnover.txt`` and ``top_revert_veto.txt``) with ``dv/top/cgf_top_build_cases.c`` and prints their events.
+The model decodes with its default reverting rules, as the RTL does (``+reverting=0`` selects plain decoding for a comparison run). ``sts_flip_oob`` must stay low in every run. A test with a case file first decodes the case alone in the model and fails if the case no longer shows the reverting events it was built for, so a change of the rules cannot leave a test that checks nothing. ``make top-cases`` rebuilds the generated reverting case files (``top_revert_full_group.txt``, ``top_revert_turnover.txt``, ``top_revert_veto.txt``, and ``revert_distinct_group.txt``, which ``test-rvt`` runs) with ``dv/top/cgf_top_build_cases.c`` and prints their events.
 
 .. list-table::
    :header-rows: 1
@@ -509,7 +513,7 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - ``test-top``
      - passing
    * - revert-full-group
-     - Four rows with errors on all 16 columns of group 20 (``top_revert_full_group.txt``). Each column miscorrects to the same three rows, which row pass 1 has just cleaned, so from column pass 2 on every lane undoes three flips and makes three new ones (96 events in the group). Block flagged, output equal to the model.
+     - Four rows with errors on all 16 columns of group 20 (``top_revert_full_group.txt``). Each column miscorrects to the same three rows, which row pass 1 has just cleaned, so from column pass 2 on every lane undoes three flips and makes three new ones (96 events in the group). The new flips are the rows just undone, so the events cancel in pairs and the group's flip matrix is empty. Block flagged, output equal to the model.
      - ``test-top``
      - passing
    * - revert-turnover
@@ -805,9 +809,11 @@ The 44 runs of ``test-top`` and the one of ``test-top-lof`` took 1,504 CPU secon
 Cover points
 ------------
 
-Each cover point is a named ``cover property`` in a bound checker of its own (``dv/checkers/cgf_cov_<unit>.sv``), named ``C<n>_<what>``, and ``make coverage`` lists the hits of every one from the merged coverage data (see "Coverage" for the counts). The checkers are bound in both top builds, and those of ``cgf_bch``, ``cgf_itr``, ``cgf_rvt``, ``cgf_rxa`` and ``cgf_txf`` also in the full unit builds. The flip positions of ``cgf_itr`` are those of the full array. A cover point with no hits fails the target unless the exclusion list names it with its reason.
+Each cover point is a named ``cover property`` in a bound checker of its own (``dv/checkers/cgf_cov_<unit>.sv``), named ``C<n>_<what>``, and ``make coverage`` lists the hits of every one from the merged coverage data (see "Coverage" for the counts). The checkers are bound in both top builds, and those of ``cgf_bch``, ``cgf_itr``, ``cgf_rvt``, ``cgf_rxa`` and ``cgf_txf`` also in the full unit builds. The checker of ``cgf_itr`` is bound in the full build of ``test-rvt`` as well, which holds the scheduler. The flip positions of ``cgf_itr`` are those of the full array. A cover point with no hits fails the target unless the exclusion list names it with its reason.
 
 The gearbox checker of C7 is bound in the terminal testbench only. It reads the counters of words placed exactly J early or late that the testbench's gearbox objects keep, and the longest and shortest block latency the testbench measures, because a latency of D_RX less 4,366 cycles shows the shortest span and one of D_RX less 4,485 the longest. C11 reads the flip matrix of ``cgf_itr`` with the bit layout of the interface page. Position (0, 153) is a virtual zero and can never be flipped, so the flip under the last virtual zero is covered at row 1 of column 153.
+
+C12 asks for 96 set bits in the flip matrix of one column-pass group, the most that the matrix builder, the bitmap masks and the accumulator inputs are sized for. A lane carries at most six events, the undos of its record (up to three) and the column's new flips (up to three), and the matrix XORs them, so an undo and a new flip of the same row cancel. A column whose errors have not changed since the previous column pass is decoded from the syndrome it had then and flips back exactly the rows it has just undone, which is what ``revert-full-group`` does: 96 events and an empty matrix. Six set bits in a lane need a row-pass flip in that column between the two column passes, so that the undone rows, the new rows and the rows changed by the row pass form a column codeword of weight 7 or more. A row flips at most three positions per pass, so at least six rows must change the group in that row pass. The case of ``test-rvt`` does this with six tie rows (see "cgf_rvt"), so 96 set bits are reachable and C12 keeps the worst case of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -848,10 +854,10 @@ The gearbox checker of C7 is bound in the terminal testbench only. It reads the 
      - test-txf underrun-realign, test-top burst-underrun
    * - C11
      - Flips next to the virtual zeros (row 0 at column 154, column 153 at row 1) and in padding-adjacent positions (row 1015, column 1022)
-     - test-itr, test-top random-ber
+     - test-itr (last virtual zero), test-rvt, test-top random-ber
    * - C12
-     - 96 flip events in one column pass group
-     - test-itr full-group, test-top revert-full-group
+     - 96 set bits in the flip matrix of one column pass group (three undos and three new flips on other rows in every lane)
+     - test-rvt (distinct full group)
    * - C13
      - Mode change in each direction, vote with errored announcements
      - test-top mode-change
@@ -972,7 +978,7 @@ Verilator puts a line point on every block of statements, with the lines of its 
 
 The report fails when a coverage file is missing, empty or holds no RTL point, when it cannot parse a line of a file, when a shipped unit has no points, when a line or branch figure of a shipped unit or of the whole design is below 90%, when a cover point has no hits and the exclusion list does not name it, or when an exclusion matches no point. It writes the uncovered lines and branches of every group to ``build/cov_gaps.txt``. ``COV_FIGURES=advisory`` prints a figure below 90% as FAIL without failing the target, and the other checks still fail it.
 
-The figures below are those of one ``make -j4 test`` of this tree with coverage, with the four reduced tests run again once their builds were made plain, read by ``make coverage`` with the committed exclusions. Every test passed. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
+The figures below are those of one ``make -j2 coverage`` of this tree with the committed exclusions. Every test passed, and the run took 4,048 CPU seconds and 56 minutes of wall time on the shared machine, with some of the unit builds served by the compiler cache. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
 
 .. list-table::
    :header-rows: 1
@@ -997,7 +1003,7 @@ The figures below are those of one ``make -j4 test`` of this tree with coverage,
      - 2 of 2 (100.0%)
    * - ``itr``
      - 231 of 231 (100.0%)
-     - 72 of 74 (97.3%)
+     - 74 of 74 (100.0%)
    * - ``lib``
      - 5 of 5 (100.0%)
      - 12 of 12 (100.0%)
@@ -1027,9 +1033,9 @@ The figures below are those of one ``make -j4 test`` of this tree with coverage,
      - 88 of 88 (100.0%)
    * - whole design
      - 1,611 of 1,613 (99.9%)
-     - 1,015 of 1,018 (99.7%)
+     - 1,017 of 1,018 (99.9%)
 
-The uncovered points left are two lines of ``cgf_buf`` (the parity count stalled while it fetches), two branches of ``cgf_itr`` (a block done while another is pending after a reject) and one of ``cgf_pm`` (the saturation of the corrected-bit count). ``make coverage`` lists them, unit by unit, in ``build/cov_gaps.txt``.
+The uncovered points left are two lines of ``cgf_buf`` (the parity count stalled while it fetches) and one branch of ``cgf_pm`` (the saturation of the corrected-bit count). ``make coverage`` lists them, unit by unit, in ``build/cov_gaps.txt``. The two branches of ``cgf_itr`` that were open before, a rejected handoff C whose report waits one cycle behind a cut, are reached by the cut at handoff C of ``test-itr`` (see "cgf_itr"). The product reaches that cycle when the readout of a paused block starts in the cycle of its handoff C. The same report behind a block that finishes cannot occur, because the next block's handoff A cuts any decode still running. ``cgf_rvt`` and ``cgf_bch`` have no uncovered point.
 
 Every cover point of the table above has a cover property. The hits are summed over instances and runs, so a property on a lane counts every lane.
 
@@ -1039,7 +1045,7 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - Cover point
      - Hits
    * - ``C1_hunt``
-     - 97,531
+     - 99,027
    * - ``C1_lof``
      - 8
    * - ``C1_oof``
@@ -1047,13 +1053,13 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - ``C1_oom``
      - 43
    * - ``C1_presync``
-     - 416,983
+     - 417,731
    * - ``C1_sync``
-     - 4,040,508
+     - 4,074,274
    * - ``C2_fail_beyond_length``
      - 27,554
    * - ``C2_fail_cubic_roots``
-     - 1,431,447
+     - 1,431,577
    * - ``C2_fail_d0_mismatch``
      - 1,753
    * - ``C2_fail_no_quad_root``
@@ -1061,29 +1067,29 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - ``C2_fail_non_cube``
      - 1,030
    * - ``C2_success_v0``
-     - 9,437,002
+     - 9,519,748
    * - ``C2_success_v1``
-     - 173,839
+     - 174,469
    * - ``C2_success_v2``
-     - 86,611
+     - 87,054
    * - ``C2_success_v3``
-     - 137,271
+     - 137,530
    * - ``C3_firm``
-     - 48,970
+     - 49,030
    * - ``C3_reverted``
-     - 9,907
+     - 9,908
    * - ``C3_veto``
-     - 479
+     - 480
    * - ``C3_veto_pass_7``
      - 16
    * - ``C4_cut``
-     - 2
+     - 6
    * - ``C4_uncorrectable``
-     - 123
+     - 131
    * - ``C5_abandon_later``
-     - 1
+     - 3
    * - ``C5_abandon_row_pass_1``
-     - 1
+     - 3
    * - ``C6_mfas_wrap``
      - 32
    * - ``C7_longest_span``
@@ -1107,11 +1113,11 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - ``C8_rst_alone_readout``
      - 5
    * - ``C9_apb_after_preset``
-     - 66
+     - 68
    * - ``C9_client_after_rst``
-     - 50
+     - 52
    * - ``C9_line_after_rst``
-     - 49
+     - 51
    * - ``C10_discard``
      - 67
    * - ``C10_early_frame_start``
@@ -1119,15 +1125,15 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - ``C10_underrun``
      - 7,624
    * - ``C11_col1022``
-     - 486
+     - 605
    * - ``C11_col153_row1``
-     - 0
-   * - ``C11_row0_col154``
      - 1
+   * - ``C11_row0_col154``
+     - 3
    * - ``C11_row1015``
-     - 342
+     - 461
    * - ``C12_full_group``
-     - 0
+     - 1
    * - ``C13_rx_to_rs``
      - 18
    * - ``C13_rx_to_sf``
@@ -1139,9 +1145,7 @@ Every cover point of the table above has a cover property. The hits are summed o
    * - ``C13_vote_errored``
      - 205
 
-``C11_col153_row1`` and ``C12_full_group`` have no hits. Both are named in the exclusion list with their reasons and are known issues (see the README).
-
-Exclusions are kept in ``dv/coverage/exclusions.txt``, one line range each with its reason. They cover the generated GF tables, whose functions show no hit in any build although the solver, the syndrome unit and the scheduler look them up at run time, the constant functions that are only called at elaboration to build a localparam or to decide a generate branch, one shared function that no module calls, and the two cover points above. Apart from the constant tables, no code that the product runs is excluded, and no whole unit or file. An exclusion that matches no point fails the report, so the list cannot go stale.
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one line range each with its reason. They cover the generated GF tables, whose functions show no hit in any build although the solver, the syndrome unit and the scheduler look them up at run time, the constant functions that are only called at elaboration to build a localparam or to decide a generate branch, and one shared function that no module calls. Apart from the constant tables, no code that the product runs is excluded, and no whole unit or file. An exclusion that matches no point fails the report, so the list cannot go stale.
 
 The cost was measured on this tree. Every testbench was built twice from an empty compiler cache (``CCACHE_DISABLE=1``), once as above and once with ``COVERAGE=0``, on the shared machine at a load average of 14 to 25 on 8 cores. Build CPU is user plus system time of the verilation and the compile. Under that load single figures spread by 15 to 20%, and the terminal build even came out faster with coverage.
 

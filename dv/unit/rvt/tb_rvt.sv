@@ -799,8 +799,9 @@ module tb_rvt;
 
     tick(20);
     $display(
-        "tb_rvt: %0d undos (at most %0d in one column), %0d vetoes, %0d records, %0d cycles with a record read and write, %0d column-pass groups with 96 set bits",
-        undo_total, undo_lane_max, veto_total, records_total, store_both, full_total);
+        "tb_rvt: %0d undos (at most %0d in one column), %0d vetoes, %0d records, %0d cycles with a record read and write",
+        undo_total, undo_lane_max, veto_total, records_total, store_both);
+    $display("tb_rvt: %0d column-pass groups with 96 set bits", full_total);
     if (undo_total == 0 || veto_total == 0 || records_total == 0 || store_both == 0)
       fail_msg("reverting not exercised: undos, vetoes, records and store overlap must all occur");
     if (undo_stray != 0) fail_msg($sformatf("%0d cycles of undos without an issue", undo_stray));

@@ -89,8 +89,8 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 142 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
 | LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
 | Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
-| Line and branch coverage of the shipped RTL, merged over the CI test runs, every exclusion with its reason | 90% of lines and of branches, per unit and for the whole design | every unit at 97.3% or above, whole design 99.9% of lines and 99.7% of branches (Verilator points on procedural blocks and branch arms) | `make coverage` (in `make ci`) |
-| Cover points of the test plan | every one hit, or listed with its reason | all hit but `C11_col153_row1` and `C12_full_group` (listed) | `make coverage` |
+| Line and branch coverage of the shipped RTL, merged over the CI test runs, every exclusion with its reason | 90% of lines and of branches, per unit and for the whole design | every unit at 98.1% or above, whole design 99.9% of lines and 99.9% of branches (Verilator points on procedural blocks and branch arms, `make -j2 coverage` on this tree) | `make coverage` (in `make ci`) |
+| Cover points of the test plan | every one hit, or listed with its reason | every one hit, none listed (`C11_col153_row1` and `C12_full_group` once each, in `test-itr` and `test-rvt`) | `make coverage` |
 | Decode cut by the readout after a pause of the receive line, in row pass 1 and in a later half-pass | received words out, every word flagged, latency shorter by exactly the pause | as expected, block latency 958 cycles after a pause of one 374-cycle gearbox period | `make test-top` (`decode-cut`, `decode-cut-late`) |
 | SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
@@ -148,7 +148,6 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
-- Cover points C11_col153_row1 (a flip at row 1 of column 153, under the last virtual zero) and C12_full_group (96 flip events in one column-pass group) have no hits in the tests of this tree. Both are listed in `dv/coverage/exclusions.txt`, so `make coverage` reports them without failing. The uncovered lines and branches left are listed in the test plan, section "Coverage".
 - `.ci/run` takes 117.8 CPU minutes, above the budget of about 100 (`make ci` with coverage, tree of 89425d3, 6 cores). It still finishes in 57.1 minutes on 2 cores. Coverage costs about 9 CPU minutes in instrumented builds and counters, and the mutant copies about 6 more, because they rebuild instrumented testbenches. About 49 of the 118 minutes are the top and regenerator simulations at about 3 CPU seconds a block, and fifteen of those runs (ten terminal, five regenerator) take 31 of them, because a commit-driven mode change holds each to at least 33 blocks (the switch lead is 32 to 62 blocks). The figures spread by about 10% from run to run, and the 8-core figure was taken on 6 cores beside the 2-core run. The test plan, section "CI time", splits the run by target.
 - The syndrome invariant of the scheduler has no formal proof. It is checked in `test-itr` against the C model. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes are checked only by SVA in `test-buf`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
@@ -159,6 +158,6 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`, current RTL). Only the one in `cgf_regen_link` has been through layout, where it is met. `cgf_enc` is too large to lay out here, and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
 - `cgf_rs` leaves only 533 ps before placement on its worst path (`make synth-rs`, current RTL), below the roughly 600 ps kept for wires. The path runs from the port `txf_info_index` through an index decode and an XOR chain, 35 levels in all, into the encoder data `rs_enc_data` of `cgf_rs_enc`. It is not fixed in the RTL yet.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
-- The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
+- The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so row pass 1 has no hidden part at that size (the full `test-itr` runs it).
 - Seed 8 of the `cgf_pm` unit testbench (not among the seeds of `test-pm`) fails its check that SD and SF are each declared and cleared, because its random stimulus leaves SD declared to the end. The counters it compares are right. The draws of that testbench are now taken one by one, because Verilator merged or dropped `$urandom` calls inside conditions, so a build with coverage took another random path than a plain one.
 - The include files (`.vh`) are not in the Verible format check, and four of them differ from Verible's defaults.
