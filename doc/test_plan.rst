@@ -279,7 +279,7 @@ The scheduler is tested alone. The handoffs carry syndromes of error patterns wo
      - ``test-itr``
      - passing
    * - Cut
-     - ``buf_rd_start`` in row pass 1 and in column pass 3: ``itr_blk_done`` with decoded and ``itr_blk_uncorr`` set, then a clean and a correctable block. ``buf_rd_start`` for the waiting block in the cycle of its ``syn_hand_c`` (a readout that catches up with a paused block): the cut rejects the handoff, ``itr_blk_done`` comes with decoded and ``itr_blk_uncorr`` set, and one cycle later again with ``itr_blk_decoded`` low for the rejected block, with no ``itr_blk_start``. A correctable block follows. The reduced test runs the same case.
+     - ``buf_rd_start`` in row pass 1 and in column pass 3: ``itr_blk_done`` with decoded and ``itr_blk_uncorr`` set, then a clean and a correctable block. ``buf_rd_start`` for the waiting block in the cycle of its ``syn_hand_c`` (a readout that catches up with a paused block): the cut rejects the handoff, ``itr_blk_done`` comes with decoded and ``itr_blk_uncorr`` set, and one cycle later again with ``itr_blk_decoded`` low for the rejected block, with no ``itr_blk_start``. A correctable block follows. The reduced test runs the same case. A copy of the scheduler that leaves the cut out of the wait condition fails this check.
      - ``test-itr``, ``test-itr-small``
      - passing
    * - undo-veto
@@ -313,7 +313,7 @@ cgf_rvt
      - ``test-rvt``
      - passing
    * - Distinct full group
-     - The case ``revert_distinct_group.txt`` (``make top-cases``) on columns 480 to 495 (group 30). Each column holds errors on a tie row and on three rows Q that form a column codeword of weight 7 with three rows T, so column pass 1 miscorrects all 16 columns to T, which row pass 1 has just cleaned. T then holds 16 tentative flips, fails in row pass 2 and is marked, while row pass 2 corrects the tie rows, whose other errors lone columns took out in column pass 1. In column pass 2 every column undoes T and decodes Q, so the group's flip matrix holds 96 set bits (C12). On every block the testbench counts the column-pass matrices with 96 set bits and compares the count with the groups of the model's decode in which every lane undoes three rows and flips three others, worked out from the model's undos and column snapshots. The case block must have at least one such group and be flagged, with every check above equal to the model.
+     - The case ``revert_distinct_group.txt`` (``make top-cases``) on columns 480 to 495 (group 30). Each column holds errors on a tie row and on three rows Q that form a column codeword of weight 7 with three rows T, so column pass 1 miscorrects all 16 columns to T, which row pass 1 has just cleaned. T then holds 16 tentative flips, fails in row pass 2 and is marked, while row pass 2 corrects the tie rows, whose other errors lone columns took out in column pass 1. In column pass 2 every column undoes T and decodes Q, so the group's flip matrix holds 96 set bits (C12). On every block the testbench counts the column-pass matrices with 96 set bits and compares the count with the groups of the model's decode in which every lane undoes three rows and flips three others, worked out from the model's undos and column snapshots. The case block must have at least one such group and be flagged, with every check above equal to the model. Run on the case of ``revert-full-group`` instead, the test fails, because neither the model nor the RTL shows such a group there.
      - ``test-rvt``
      - passing
    * - Bounds
