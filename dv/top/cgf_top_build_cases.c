@@ -198,6 +198,7 @@ static int build_distinct_group(error_set *set, char *how, size_t how_size) {
   int tries;
   int i;
 
+  /* T fails on its 16 tentative flips, and every row from 1 on has the same length */
   for (i = 0; i < 16; i++) cols[i] = DISTINCT_GROUP * 16 + i;
   if (!row_fails(ROW_FIRST, cols, 16)) return 1;
 
