@@ -260,13 +260,14 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - 11
      - +2,446 (12 levels)
    * - ``cgf_buf``
-     - 913,995
-     - 60,865
-     - 427
-     - +1,736
-     - ``itr_flip_group`` to the tile masks ``buf_flp_mask_q`` in the flip merger
-     - 18
-     - +2,123 (18 levels)
+     - 970,840
+     - 68,882
+     - 508
+     - +658
+     - The RS frame row ``buf_rs_frow_s4`` to ``buf_rs_fresh_s5`` in ``cgf_buf_rs``, through
+       one inverter that drives 35 macro pins
+     - 22
+     - +658 (22 levels)
 
    * - ``cgf_itr`` own logic (``make synth-itr-own``)
      - 279,612
@@ -376,6 +377,19 @@ unregistered, so the macro accesses fall in the same cycles as before. The three
 banks register their controls and the write entry in the same way. This adds two cycles to
 the read pipeline, and they are taken out of the pacing delay, so ``buf_out_valid`` still
 follows ``rxa_first`` by exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` cycles.
+
+``make synth-buf`` on the current RTL gives 970,840 cells, 68,882 flops and 508 macros
+(384 fakeram7_64x256, 42 fakeram7_2048x39, 50 fakeregfile_128x64 and 32 fakeregfile_64x64).
+Its worst path now leaves only 658 ps. The logic of the path, from the RS frame row
+``buf_rs_frow_s4`` through the row compare of ``cgf_buf_rs``, takes 1,025 ps in 20 levels,
+and then one INVx1 drives 35 macro pins (166 fF) and alone takes 1,078 ps. Synthesis does not
+buffer nets into macro pins, as with the bitmap enables above. Layout buffers this net, and
+if it does not come out with enough slack, the control should get a flop next to its macros
+as the bitmap banks have. The worst port path runs from ``rxa_par_index`` to the write address
+of a parity store macro (one level, +1,425 ps) and its tightest hold check is the pace ring
+write data at +1.3 ps, the same path as in ``cgf_regen_link``. ``rxa_first`` into the pace
+ring, which sat at 0 ps with the earlier 50 ps minimum input delay, is no longer the
+tightest check.
 
 ``cgf_buf_bank`` carries ``keep_hierarchy``. The 32 bank controls of a bitmap are logically
 equal, and without the module boundary synthesis merges their flops back into one. The
@@ -703,7 +717,7 @@ cannot change before that.
      - 296,187
      - Several hundred thousand cells. The reduced build is the layout candidate.
    * - ``cgf_buf``
-     - 913,995
+     - 970,840
      - Several hundred thousand cells and 427 macros. The reduced build is the layout
        candidate.
 
@@ -1010,7 +1024,7 @@ is part of ``make test-itr``.
 Syndrome generator and buffer area
 ----------------------------------
 
-``cgf_syn`` and ``cgf_buf`` mapped to 477,956 and 913,995 ASAP7 cells, which together with
+Before the rework below ``cgf_syn`` and ``cgf_buf`` mapped to 477,956 and 913,995 ASAP7 cells, which together with
 ``cgf_itr`` puts the design well above the plan's 1.5 million. ``make area-syn`` and
 ``make area-buf`` break both units into parts the same way as ``make area-itr``: each submodule
 is synthesized alone with generic Yosys cells and without ABC, and the unit itself is run with
@@ -1162,7 +1176,10 @@ the two selects before it were. The counts now come from the macros' read port, 
 always did. The two load flags of the column step now drive 15,360 gates between them, where
 each column had a flag of its own, so layout has to buffer them as it already buffers the word
 valid that enables all 29,790 column flops. ``make synth-syn`` on the reworked RTL gives 357,181 cells and
-68,002 flops, against 477,956 and 70,426 before, 25% fewer cells. Its worst flop-to-flop path
+68,002 flops, against 477,956 and 70,426 before, 25% fewer cells. ``make synth-buf`` gives
+970,840 cells, more than before the rework, because the unit has gained logic and 81 macros
+since that run (508 against 427), so the two totals do not isolate the rework.
+``make area-buf`` gives its saving in generic cells. Its worst flop-to-flop path
 now runs from ``syn_info_col_s1`` to ``syn_sum_first_s2`` in ``cgf_syn_irow`` (19 levels,
 +2,105 ps), where it was 24 levels into ``syn_pow_next_s2`` before.
 
