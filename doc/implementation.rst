@@ -718,7 +718,7 @@ cannot change before that.
      - Several hundred thousand cells. The reduced build is the layout candidate.
    * - ``cgf_buf``
      - 970,840
-     - Several hundred thousand cells and 427 macros. The reduced build is the layout
+     - Several hundred thousand cells and 508 macros. The reduced build is the layout
        candidate.
 
 Gate-level simulation
