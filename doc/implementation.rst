@@ -585,7 +585,8 @@ The RS Chien search (``cgf_rs_chien``) needed no hold buffers either. Its worst 
 runs from the port ``rs_forney_entry`` into ``ch_ones`` and its worst hold check is a
 ``ch_ones`` flop feeding itself. Setup at the fast corner is +1,819 ps and hold at the slow
 corner +100 ps. The router went from 2,097 violations to 324, 240, 26 and 0 in 15 of the 22
-minutes, with a peak of 3.6 GB.
+minutes, with a peak of 3.6 GB. This layout was made before the Forney entry became the
+registered one-hot ``rs_forney_hot``, and it has not been made again since.
 
 Solver lane
 ~~~~~~~~~~~

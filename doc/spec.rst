@@ -536,6 +536,8 @@ For example, the first window of frame row 1 (info word 60) holds lane 238 of fr
 
 The encoder keeps two remainder accumulators. The parity of frame row r stays in its accumulator until the first window of frame row r+2, and a read in the cycle of the last window returns the remainder as it is being written. The framer reads FEC word 0 of frame rows 0, 1 and 2 in exactly the cycle of the info word that holds lane 238, so this bypass is what keeps ``CGF_D_TX`` at 8 cycles in RS mode.
 
+The window flags of an info word (which accumulators it feeds, whether it opens a frame row and which shift it takes) are decoded from the index of the word before it and registered, which keeps the index decode out of the remainder step. The framer passes the info words of a frame in index order, and a word that does not follow the one before it (the first word after a reset or after a transmit slip) is always a frame start. The encoder therefore checks only whether the index is a frame start (a multiple of 239) and, if it is, uses the flags of frame word 0 instead of the registered ones. For example, after word 1911 of a block the registered flags belong to index 1912, which does not exist, and word 0 of the next block takes the frame start flags.
+
 The decoder sums the syndromes S_j = r(alpha^j), j = 0 to 15, of the information lanes in two accumulators like the encoder's and of the FEC lanes in a third. When FEC word 3 of a frame row arrives, the parts are joined as S_j = S_info,j alpha^(16j) + S_fec,j and the frame row goes to the solvers. A frame row is decoded only when every info word and FEC word with a lane in it arrived in order and in sync since the last reset. Otherwise its record says that it was not decoded and carries nothing else.
 
 Each of the 16 codewords has its own solver, which runs inversionless Berlekamp-Massey for 16 iterations of two cycles and then forms Omega = Lambda S mod x^8 on the same products in eight more cycles. The Chien search then tries eight lanes a cycle in lane order, lane n being in error when Lambda(alpha^(n+1)) = 0. The Forney step gives the error value Omega(x) / Lambda_odd(x) at each root x, where Lambda_odd is the odd part of Lambda. A codeword is uncorrectable when the register length L is above 8 or the number of roots differs from L. It then gets no correction. This is the decision of the model (``cgf_rs.c``), whose other checks (a term of Lambda above L, a zero derivative or a zero error value) cannot fire once the root count equals L. With 9 or more errors the decoder therefore detects or miscorrects exactly as the model does.
@@ -566,7 +568,7 @@ Each of the 16 codewords has its own solver, which runs inversionless Berlekamp-
 
 The last FEC words of consecutive frame rows are 63 or 64 line words apart, so at the burst rate of one line word per cycle a frame row completes at most every 63 cycles. Each stage hands its frame row on after 40 cycles, and at most two frame rows are in flight. The record of a frame row comes exactly 85 cycles after the ``rxa_par_valid`` of its FEC word 3 (``make test-rs``), thousands of cycles before the readout reaches that frame row, so RS mode does not touch D_RX or the block latency.
 
-``rst_n`` drops every frame row in flight, and none of them gives a record. A frame row that was partly received before the reset gives a record with ``rs_rec_dec`` low if its FEC word 3 arrives after it. The encoder has no control state. Its parity for a frame row is right when all of that frame row's info words were passed after the reset, which the framer does from the first frame after a reset.
+``rst_n`` drops every frame row in flight, and none of them gives a record. A frame row that was partly received before the reset gives a record with ``rs_rec_dec`` low if its FEC word 3 arrives after it. The encoder has no reset. Its parity for a frame row is right when all of that frame row's info words were passed in order after the reset. The framer does this from the first frame after a reset, and the registered window flags are not used at that frame start.
 
 Changing mode
 ~~~~~~~~~~~~~

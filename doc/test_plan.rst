@@ -364,7 +364,7 @@ cgf_buf
 cgf_rs
 ~~~~~~
 
-The encoder and decoder run side by side in one testbench (``dv/unit/rs``). Every frame row is random information encoded by the model (``cgf_dpi_rs_encode_frow``), and each of its 16 codewords then gets no error (24%), 1 to 8 byte errors (53%), exactly 9 (10%), 10 to 16 (10%) or 9 of the 17 symbols of the weight-17 codeword on lanes 238 to 254 (3%, which forces a miscorrection). A third of the erroneous codewords have one error on lane 0, 238, 239 or 254. The expected record of every frame row comes from the model's decode of the received row (``cgf_dpi_rs_decode_frow``). The bound checker also holds every corrected codeword's entries to its syndromes. Seeds 1 to 5 have been run. The unit's mutants (M29 and M30) are killed by ``test-rs``.
+The encoder and decoder run side by side in one testbench (``dv/unit/rs``). Every frame row is random information encoded by the model (``cgf_dpi_rs_encode_frow``), and each of its 16 codewords then gets no error (24%), 1 to 8 byte errors (53%), exactly 9 (10%), 10 to 16 (10%) or 9 of the 17 symbols of the weight-17 codeword on lanes 238 to 254 (3%, which forces a miscorrection). A third of the erroneous codewords have one error on lane 0, 238, 239 or 254. The expected record of every frame row comes from the model's decode of the received row (``cgf_dpi_rs_decode_frow``). The bound checker also holds every corrected codeword's entries to its syndromes. The encoder's frame start flags are needed at the first word of the run (the registered window flags start random), at word 0 after every word 1911 and at the first frame after the reset at a block start, and a build that never takes them fails at frame row 0 of frame 0. Seeds 1 to 5 have been run. The unit's mutants (M29 and M30) are killed by ``test-rs``.
 
 .. list-table::
    :header-rows: 1
@@ -972,7 +972,7 @@ Verilator puts a line point on every block of statements, with the lines of its 
 
 The report fails when a coverage file is missing, empty or holds no RTL point, when it cannot parse a line of a file, when a shipped unit has no points, when a line or branch figure of a shipped unit or of the whole design is below 90%, when a cover point has no hits and the exclusion list does not name it, or when an exclusion matches no point. It writes the uncovered lines and branches of every group to ``build/cov_gaps.txt``. ``COV_FIGURES=advisory`` prints a figure below 90% as FAIL without failing the target, and the other checks still fail it.
 
-The figures below are those of one ``make -j4 test`` of this tree with coverage, with the four reduced tests run again once their builds were made plain, read by ``make coverage`` with the committed exclusions. Every test passed. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
+The figures below are those of one ``make -j4 test`` of this tree with coverage, with the four reduced tests run again once their builds were made plain, read by ``make coverage`` with the committed exclusions. Every test passed. The ``rs`` row and the whole design were brought up to date from ``make test-rs`` alone after the registered window flags and the one-hot Forney entry were added, because no other build instruments ``rtl/rs``. Every shipped unit and the whole design are above 90% for lines and for branches, so the report passes. A figure below 90% fails ``make ci`` (``COV_FIGURES=required``, the default). Toggle and expression coverage are not collected.
 
 .. list-table::
    :header-rows: 1
@@ -1005,8 +1005,8 @@ The figures below are those of one ``make -j4 test`` of this tree with coverage,
      - 156 of 156 (100.0%)
      - 53 of 54 (98.1%)
    * - ``rs``
-     - 130 of 130 (100.0%)
-     - 132 of 132 (100.0%)
+     - 140 of 140 (100.0%)
+     - 144 of 144 (100.0%)
    * - ``rvt``
      - 84 of 84 (100.0%)
      - 66 of 66 (100.0%)
@@ -1026,8 +1026,8 @@ The figures below are those of one ``make -j4 test`` of this tree with coverage,
      - 87 of 87 (100.0%)
      - 88 of 88 (100.0%)
    * - whole design
-     - 1,611 of 1,613 (99.9%)
-     - 1,015 of 1,018 (99.7%)
+     - 1,621 of 1,623 (99.9%)
+     - 1,027 of 1,030 (99.7%)
 
 The uncovered points left are two lines of ``cgf_buf`` (the parity count stalled while it fetches), two branches of ``cgf_itr`` (a block done while another is pending after a reject) and one of ``cgf_pm`` (the saturation of the corrected-bit count). ``make coverage`` lists them, unit by unit, in ``build/cov_gaps.txt``.
 

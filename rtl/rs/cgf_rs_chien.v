@@ -8,8 +8,7 @@ module cgf_rs_chien (
     rs_chien_load,
     rs_chien_step,
     rs_chien_cycle,
-    rs_forney_step,
-    rs_forney_entry,
+    rs_forney_hot,
     rs_chien_lambda,
     rs_chien_eval,
     rs_chien_len,
@@ -44,8 +43,7 @@ module cgf_rs_chien (
   input wire rs_chien_load;
   input wire rs_chien_step;
   input wire [CH_CW-1:0] rs_chien_cycle;
-  input wire rs_forney_step;
-  input wire [CH_XW-1:0] rs_forney_entry;
+  input wire [CGF_RS_T-1:0] rs_forney_hot;
   input wire [CH_PW-1:0] rs_chien_lambda;
   input wire [CH_EW-1:0] rs_chien_eval;
   input wire [CH_LW-1:0] rs_chien_len;
@@ -157,13 +155,28 @@ module cgf_rs_chien (
     end
   end
 
-  // Error value of one entry, and its bits against the received symbol in the FEC area
-  wire [CGF_RS_LW-1:0] ch_mag_lane = ch_lane[CGF_RS_LW*rs_forney_entry+:CGF_RS_LW];
-  wire [CGF_RS_M-1:0] ch_mag = rs_mul(
-      ch_num[CGF_RS_M*rs_forney_entry+:CGF_RS_M],
-      cgf_gf8_inv_tab(
-          ch_den[CGF_RS_M*rs_forney_entry+:CGF_RS_M])
-  );
+  // Entry of this Forney cycle, selected by the one-hot
+  reg [CGF_RS_LW-1:0] ch_mag_lane;
+  reg [CGF_RS_M-1:0] ch_mag_num;
+  reg [CGF_RS_M-1:0] ch_mag_den;
+  reg ch_mag_take;
+  integer x;
+
+  always @* begin
+    ch_mag_lane = {CGF_RS_LW{1'b0}};
+    ch_mag_num  = {CGF_RS_M{1'b0}};
+    ch_mag_den  = {CGF_RS_M{1'b0}};
+    ch_mag_take = 1'b0;
+    for (x = 0; x < CGF_RS_T; x = x + 1) begin
+      ch_mag_lane = ch_mag_lane | (ch_lane[CGF_RS_LW*x+:CGF_RS_LW] & {CGF_RS_LW{rs_forney_hot[x]}});
+      ch_mag_num = ch_mag_num | (ch_num[CGF_RS_M*x+:CGF_RS_M] & {CGF_RS_M{rs_forney_hot[x]}});
+      ch_mag_den = ch_mag_den | (ch_den[CGF_RS_M*x+:CGF_RS_M] & {CGF_RS_M{rs_forney_hot[x]}});
+      ch_mag_take = ch_mag_take | (rs_forney_hot[x] && x[CGF_RS_NW-1:0] < ch_count);
+    end
+  end
+
+  // Error value of the entry, and its bits against the received symbol in the FEC area
+  wire [CGF_RS_M-1:0] ch_mag = rs_mul(ch_mag_num, cgf_gf8_inv_tab(ch_mag_den));
   wire ch_in_fec = ch_mag_lane >= CH_FIRST_FEC;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CGF_RS_LW-1:0] ch_fec_lane = ch_mag_lane - CH_FIRST_FEC;
@@ -209,9 +222,10 @@ module cgf_rs_chien (
       end
     end
 
-    if (rs_forney_step && {1'b0, rs_forney_entry} < ch_count) begin
-      ch_value[CGF_RS_M*rs_forney_entry+:CGF_RS_M] <= ch_mag;
-      ch_ones <= ch_ones + ch_mag_ones;
+    if (ch_mag_take) begin
+      for (x = 0; x < CGF_RS_T; x = x + 1)
+      if (rs_forney_hot[x]) ch_value[CGF_RS_M*x+:CGF_RS_M] <= ch_mag;
+      ch_ones  <= ch_ones + ch_mag_ones;
       ch_zeros <= ch_zeros + ch_mag_zeros;
     end
   end

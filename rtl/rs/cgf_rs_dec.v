@@ -146,6 +146,10 @@ module cgf_rs_dec (
   reg [1:0] dec_chien_slot;
   reg [DEC_RW-1:0] dec_chien_frow;
   reg dec_chien_dec;
+  wire dec_chien_end = dec_chien_busy && dec_chien_cnt == DEC_CW_LAST;
+  wire dec_chien_busy_d = dec_chien_load || (dec_chien_busy && !dec_chien_end);
+  wire [DEC_CW-1:0] dec_chien_cnt_d = dec_chien_load ? {DEC_CW{1'b0}} :
+      dec_chien_busy ? dec_chien_cnt + 1'b1 : dec_chien_cnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,18 +163,15 @@ module cgf_rs_dec (
       rs_rec_frow <= {DEC_RW{1'b0}};
       rs_rec_dec <= 1'b0;
     end else begin
-      rs_rec_valid <= dec_chien_busy && dec_chien_cnt == DEC_CW_LAST;
+      rs_rec_valid   <= dec_chien_end;
+      dec_chien_busy <= dec_chien_busy_d;
+      dec_chien_cnt  <= dec_chien_cnt_d;
       if (dec_chien_load) begin
-        dec_chien_busy <= 1'b1;
-        dec_chien_cnt  <= {DEC_CW{1'b0}};
         dec_chien_slot <= dec_kes_slot;
         dec_chien_frow <= dec_kes_frow;
         dec_chien_dec  <= dec_kes_dec;
-      end else if (dec_chien_busy) begin
-        dec_chien_busy <= dec_chien_cnt != DEC_CW_LAST;
-        dec_chien_cnt  <= dec_chien_cnt + 1'b1;
       end
-      if (dec_chien_busy && dec_chien_cnt == DEC_CW_LAST) begin
+      if (dec_chien_end) begin
         rs_rec_slot <= dec_chien_slot;
         rs_rec_frow <= dec_chien_frow;
         rs_rec_dec  <= dec_chien_dec;
@@ -178,8 +179,21 @@ module cgf_rs_dec (
     end
   end
 
-  wire dec_chien_step = dec_chien_busy && dec_chien_cnt < DEC_CHIEN_END;
-  wire dec_forney_step = dec_chien_busy && dec_chien_cnt >= DEC_CHIEN_END;
+  // Step flags and the Forney entry as a one-hot, taken from the counter's next value so that
+  // the Chien ways get them straight from flops
+  reg dec_chien_step;
+  reg [CGF_RS_T-1:0] dec_forney_hot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_chien_step <= 1'b0;
+      dec_forney_hot <= {CGF_RS_T{1'b0}};
+    end else begin
+      dec_chien_step <= dec_chien_busy_d && dec_chien_cnt_d < DEC_CHIEN_END;
+      dec_forney_hot <= {{(CGF_RS_T - 1) {1'b0}}, dec_chien_busy_d && dec_chien_cnt_d >= DEC_CHIEN_END}
+          << dec_chien_cnt_d[2:0];
+    end
+  end
 
   // Sixteen ways
   wire [CGF_RS_WAYS-1:0] dec_cw_uncorr;
@@ -220,8 +234,7 @@ module cgf_rs_dec (
           .rs_chien_load(dec_chien_load),
           .rs_chien_step(dec_chien_step),
           .rs_chien_cycle(dec_chien_cnt[4:0]),
-          .rs_forney_step(dec_forney_step),
-          .rs_forney_entry(dec_chien_cnt[2:0]),
+          .rs_forney_hot(dec_forney_hot),
           .rs_chien_lambda(lambda),
           .rs_chien_eval(eval),
           .rs_chien_len(len),

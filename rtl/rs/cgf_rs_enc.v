@@ -3,7 +3,8 @@
 // frame rows) take one window per cycle. A frame row's parity is read from its accumulator
 // until the accumulator starts the frame row after next, and a read in the cycle of the last
 // window takes the remainder as it is being written, so the parity is readable one cycle after
-// the info word that holds lane 238.
+// the info word that holds lane 238. The window flags of a word are decoded from the index of
+// the word before it, so the index decode stays out of the remainder step.
 module cgf_rs_enc (
     clk,
     txf_info_valid,
@@ -18,6 +19,7 @@ module cgf_rs_enc (
   `include "cgf_rs.vh"
 
   localparam integer ENC_HELD = CGF_WORD - CGF_LANE;
+  localparam [CGF_IWW-1:0] ENC_FRAME_WORDS = CGF_FRAME_INFO_WORDS[CGF_IWW-1:0];
 
   input wire clk;
   input wire txf_info_valid;
@@ -27,23 +29,55 @@ module cgf_rs_enc (
   input wire [2:0] txf_par_fec;
   output reg [CGF_WORD-1:0] rs_enc_data;
 
-  // Windows of this info word
-  wire [1:0] enc_act;
-  wire [1:0] enc_first;
-  wire [1:0] enc_high;
+  // Window flags of the next info word in index order
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] enc_frame;
-  wire [1:0] enc_last;
+  wire [2:0] enc_next_frame;
+  wire [1:0] enc_next_last;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] enc_next_act;
+  wire [1:0] enc_next_first;
+  wire [1:0] enc_next_high;
 
   cgf_rs_win u_win (
-      .rs_win_index(txf_info_index),
-      .rs_win_frame(enc_frame),
-      .rs_win_act  (enc_act),
-      .rs_win_first(enc_first),
-      .rs_win_last (enc_last),
-      .rs_win_high (enc_high)
+      .rs_win_index(txf_info_index + 1'b1),
+      .rs_win_frame(enc_next_frame),
+      .rs_win_act  (enc_next_act),
+      .rs_win_first(enc_next_first),
+      .rs_win_last (enc_next_last),
+      .rs_win_high (enc_next_high)
   );
+
+  reg [1:0] enc_pred_act;
+  reg [1:0] enc_pred_first;
+  reg [1:0] enc_pred_high;
+
+  always @(posedge clk) begin
+    if (txf_info_valid) begin
+      enc_pred_act   <= enc_next_act;
+      enc_pred_first <= enc_next_first;
+      enc_pred_high  <= enc_next_high;
+    end
+  end
+
+  // Frame start
+  reg enc_frame_start;
+  integer f;
+
+  always @* begin
+    enc_frame_start = 1'b0;
+    for (f = 0; f < CGF_BLK_FRAMES; f = f + 1)
+    if (txf_info_index == ENC_FRAME_WORDS * f[CGF_IWW-1:0]) enc_frame_start = 1'b1;
+  end
+
+  // A word that does not follow the one before it (after a reset or a transmit slip) is always a
+  // frame start, so we force the flags of frame word 0 there: first window of frame row 0 in
+  // accumulator 0, accumulator 1 idle. The same covers word 0 after the block's word 1911, whose
+  // prediction from index 1912 is meaningless.
+  wire [1:0] enc_act = {enc_pred_act[1] && !enc_frame_start, enc_pred_act[0] || enc_frame_start};
+  wire [1:0] enc_first = {
+    enc_pred_first[1] && !enc_frame_start, enc_pred_first[0] || enc_frame_start
+  };
+  wire [1:0] enc_high = enc_pred_high & {2{!enc_frame_start}};
 
   // The last three lanes of the previous info word
   reg [ENC_HELD-1:0] enc_prev;
