@@ -301,13 +301,13 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - 12
      - +2,309 (13 levels)
    * - ``cgf_rs``
-     - 391,134
-     - 32,043
+     - 391,957
+     - 32,058
      - 0
-     - +533
+     - +874
      - ``txf_info_index`` to the encoder data ``rs_enc_data`` in ``cgf_rs_enc``
-     - 35
-     - +1,322 (35 levels)
+     - 30
+     - +1,487 (28 levels)
    * - ``cgf_pm``
      - 30,892
      - 5,118
@@ -349,14 +349,24 @@ Its worst path is still the bounded flip map, now 12 levels from ``itr_flip_grou
 to the output port ``rvt_flip_map``, and its worst flop-to-flop path runs from the read port
 of a record macro (``u_records``) to the lookup word ``rvt_lut_word_l1`` in
 ``u_mark_lookup``. Its tightest hold check at the fast corner is -2.3 ps, from
-``rvt_ent_row_r1`` straight into the write data of a record macro. The ``cgf_rs`` row was
-measured again on the current RTL (37 minutes, 4.3 GB) and came out the same as before, cell
-for cell. Its worst path leaves only 533 ps for wires, below the roughly 600 ps that we want
-to keep for placement and routing. It starts at the port ``txf_info_index``, decodes the index
-in about 13 levels and then runs through an XOR chain of about 20 levels into the encoder
-data ``rs_enc_data`` of ``cgf_rs_enc``, 35 levels in all. The worst flop-to-flop path has 35
-levels as well, from the Chien search counter ``dec_chien_cnt`` to ``ch_zeros`` in a Chien
-way, at +1,322 ps. Its tightest hold check at the fast corner is +34.9 ps. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
+``rvt_ent_row_r1`` straight into the write data of a record macro. The ``cgf_rs`` row is from the current RTL
+(41 minutes and 4.2 GB for synthesis). The earlier RTL left only 533 ps on
+a 35-level path from the port ``txf_info_index`` through the frame row window decode (about
+13 levels) and the XOR chain of the remainder step (about 20 levels) into ``rs_enc_data``.
+The encoder now registers the window flags of the next word, decoded from the index of the
+word before, and only a frame start check on the index stays in front of the remainder step
+(see the specification, "RS encoder and decoder"). The worst path still starts at
+``txf_info_index`` and ends in ``rs_enc_data``, but with 30 levels and +874 ps, so more than
+the roughly 600 ps we keep for wires is left. The worst flop-to-flop path runs from the
+registered flag ``enc_pred_high`` through the remainder step into ``rs_enc_data``. The
+earlier worst flop-to-flop path ran 35 levels from the Chien search counter ``dec_chien_cnt``
+to ``ch_zeros`` in a Chien way at +1,322 ps. The ways now take their step flag and the Forney
+entry as a one-hot (``rs_forney_hot``) straight from flops that ``cgf_rs_dec`` loads from the
+counter's next value. A separate search into the ``ch_zeros`` flops of the same netlist gives
+30 levels from ``dec_forney_hot`` at +1,525 ps, nine of them the buffer tree of that one flop,
+which feeds all 16 ways. The change cost 823 cells and 15 flops.
+The tightest hold check at the fast corner is +35.9 ps, a flop of ``cgf_rs_syn`` that feeds
+itself. The ``cgf_csr`` row is from the current RTL. Its one failing path is the
 both-resets net, which leaves the unit through ``csr_both_rst_n`` and drives the reset pins of
 every mode flop. With no buffering before placement the flop sees that whole load, and the
 output port check fails. The same load first slowed the reset chain inside ``cgf_csr_rst``,
@@ -388,8 +398,8 @@ address of the parity ring in ``cgf_enc``, which comes straight from the
 ``txf_par_index`` port and meets the 50 ps macro hold time with no slack to spare. Hold
 repair in the layout run has to cover it.
 
-Apart from ``cgf_rs`` and the reset port of ``cgf_csr``, every unit meets timing with more
-than 1.1 ns of slack before placement. The wide units will
+Apart from ``cgf_rs`` (+874 ps) and the reset port of ``cgf_csr``, every unit meets timing
+with more than 1.1 ns of slack before placement. The wide units will
 lose a good part of that to wires and to buffering of their high-fanout enables, and only a
 layout run can tell how much. For example, one enable in ``cgf_enc_col``
 (``enc_valid_s3``) loads all 29,790 column remainder flops.
@@ -661,7 +671,7 @@ cannot change before that.
      - 327,695
      - Sixteen equal solver lanes. One lane is laid out instead.
    * - ``cgf_rs``
-     - 391,134
+     - 391,957
      - Several hundred thousand cells. Its key equation solver and Chien search are laid
        out on their own.
    * - ``cgf_itr``

@@ -115,7 +115,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_itr_state` | 663,823 | +1,750 ps, +2,412 ps flop to flop | `make synth-itr_state` |
 | `cgf_itr_flip` | 594,623 | +2,041 ps, +2,578 ps flop to flop | `make synth-itr_flip` |
 | `cgf_rvt` | 296,187 | +1,361 ps, +2,309 ps flop to flop, hold -2.3 ps | `make synth-rvt` |
-| `cgf_rs` | 391,134 | +533 ps (less than the 600 ps kept for wires, see known issues), +1,322 ps flop to flop | `make synth-rs` |
+| `cgf_rs` | 391,957 | +874 ps, +1,487 ps flop to flop | `make synth-rs` |
 | `cgf_pm` | 30,892 | +1,179 ps | `make synth-pm` |
 | `cgf_csr` | 7,737 | -698 ps (reset net to a port, buffered in layout), +2,515 ps flop to flop | `make synth-csr` |
 | `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps | `make synth-regen_link` |
@@ -142,7 +142,7 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - The RTL threshold target stays 3.76e-3, the figure recorded before any RTL. The model with reverting reaches 3.79e-3. With reverting on, block 1707 fails at 3.72e-3 in the model, below the recorded figure, as it also does without reverting.
 - The dead-pattern flag is not applied to the flips of column pass 7, because no row pass follows it. Pattern 144 at 3.76e-3 is flagged although it decodes correctly (`make dead-4x4`). The area of the flag alone in `cgf_rvt` (about 7,000 flops) is not measured (the whole unit with the flag meets timing before placement, `make synth-rvt`), and the reference decoder of `cgf_model_test` does not implement the flag independently.
 - The regenerator model RS-decodes frame rows 0 to 17 of a first RS block cut by a datapath reset, where the RTL now flags them. No regenerator test covers that case.
-- The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short.
+- The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short. The encoder also relies on every info word that is not a frame start following the one before it in index order, because it registers the window flags of the next index.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
 - A frame row whose RS readout is cut (outside the gearbox envelope only) loses its counts.
 - With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
@@ -154,10 +154,9 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan (`cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 914,000 and `cgf_syn` to 478,000 before the area rework). The reworked `cgf_syn` and `cgf_buf` have not been mapped to ASAP7 again, so their reductions are known in generic cells only (`make area-syn`, `make area-buf`).
-- `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). `cgf_csr` was routed with the earlier SDC and no hold margin and has not been run again. The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass (after global routing it had +1,913 ps setup and +11.5 ps hold). The solver lane now has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `pnr-txf`, `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. `make synth` and `make synth-regen` (the tops with their units as black boxes) have no timing: the earlier static timing of `make synth` did not finish, and neither top was synthesized again after `syn/sta.tcl` was changed to time the ports in one search. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). `cgf_csr` was routed with the earlier SDC and no hold margin and has not been run again. The RS Chien search was routed before its Forney entry became a registered one-hot and has not been routed since. The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass (after global routing it had +1,913 ps setup and +11.5 ps hold). The solver lane now has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `pnr-txf`, `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. `make synth` and `make synth-regen` (the tops with their units as black boxes) have no timing: the earlier static timing of `make synth` did not finish, and neither top was synthesized again after `syn/sta.tcl` was changed to time the ports in one search. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`, current RTL). Only the one in `cgf_regen_link` has been through layout, where it is met. `cgf_enc` is too large to lay out here, and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
-- `cgf_rs` leaves only 533 ps before placement on its worst path (`make synth-rs`, current RTL), below the roughly 600 ps kept for wires. The path runs from the port `txf_info_index` through an index decode and an XOR chain, 35 levels in all, into the encoder data `rs_enc_data` of `cgf_rs_enc`. It is not fixed in the RTL yet.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so the hidden part of row pass 1 is not exercised there, and it runs with the testbench's solver model only.
 - Seed 8 of the `cgf_pm` unit testbench (not among the seeds of `test-pm`) fails its check that SD and SF are each declared and cleared, because its random stimulus leaves SD declared to the end. The counters it compares are right. The draws of that testbench are now taken one by one, because Verilator merged or dropped `$urandom` calls inside conditions, so a build with coverage took another random path than a plain one.
