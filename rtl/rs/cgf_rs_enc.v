@@ -70,9 +70,9 @@ module cgf_rs_enc (
   end
 
   // A word that does not follow the one before it (after a reset or a transmit slip) is always a
-  // frame start, so we force the flags of frame word 0 there: first window of frame row 0 in
-  // accumulator 0, accumulator 1 idle. The same covers word 0 after the block's word 1911, whose
-  // prediction from index 1912 is meaningless.
+  // frame start, so we force the flags of frame word 0 there. They open frame row 0 in
+  // accumulator 0 and leave accumulator 1 alone. The same covers word 0 after word 1911 of a
+  // block, whose registered flags were decoded from index 1912.
   wire [1:0] enc_act = {enc_pred_act[1] && !enc_frame_start, enc_pred_act[0] || enc_frame_start};
   wire [1:0] enc_first = {
     enc_pred_first[1] && !enc_frame_start, enc_pred_first[0] || enc_frame_start
