@@ -71,7 +71,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The link runs RS. A datapath reset alone clears the active-mode flop to its default, super-FEC, while the far end keeps sending RS, so the receiver decodes RS frames as super-FEC blocks until software acts.
      - critical
      - The active FEC mode and bypass are held in flops that are reset only when both resets are asserted together.
-     - test-top mode-reset (``rst_n`` alone keeps both active modes at RS), test-top reset-rs-prev (``rst_n`` alone in the first RS block keeps its frame rows 0 to 17 flagged)
+     - test-top mode-reset (``rst_n`` alone keeps both active modes at RS), test-top reset-rs-prev (``rst_n`` alone in the first RS block keeps its frame rows 0 to 17 flagged), test-regen reset-rs-first and reset-rs-late (the same in the regenerator, with the previous mode held up to the first block start in sync)
    * - R3
      - Software at the two ends of a link writes the switch block number (MFAS[7:3]) at different times. The number repeats every multiframe (32 blocks, about 0.3 ms), so a write that lands just after that block began at one end and just before it at the other makes the ends switch 32 blocks apart.
      - critical

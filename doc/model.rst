@@ -126,7 +126,9 @@ The FEC lanes of a frame row follow the table of the interface page ("Mode contr
 
 The receive model takes the mode and the bypass setting of a block when the block's first line word is pushed. ``cgf_rx_bypass`` sets the level that the next block start takes. Byte 13 of frame row 0 of each frame is read after descrambling and before any correction, and after frame 7 of block b the eight bytes are voted. If at least 5 of them are equal with a mode of 0 or 1 and d from 1 to 62, a switch to that mode is scheduled at block b + d, replacing any earlier schedule. An agreed byte with d = 63 schedules a switch at block b + 1 when its mode differs from the active one and otherwise drops any schedule. The model is always in frame and in multiframe, so every frame votes.
 
-In an RS block each frame row is RS decoded from its own 4080 bytes as the frame arrives, and the corrections of the information lanes are written into the stored words unless the block is in bypass. Frame rows 0 to 17 of an RS block whose previous block was super-FEC (or of block 0) are not decoded and count 16 uncorrectable codewords each. A codeword counts as corrected when the decoder fixed 1 to 8 symbols and as uncorrectable when it failed. The super-FEC decoder is not run on an RS block, whose result entry is all zero. Its words are queued at the same point as those of a super-FEC block, so the output order does not depend on the mode. A word of an RS block is flagged when one of its four lanes is in a frame row that was not decoded or holds an uncorrectable codeword. In a super-FEC block in bypass the decoder runs as usual and sets the flag, but its bitmap is not applied.
+In an RS block each frame row is RS decoded from its own 4080 bytes as the frame arrives, and the corrections of the information lanes are written into the stored words unless the block is in bypass. Frame rows 0 to 17 of an RS block whose previous block mode is super-FEC are not decoded and count 16 uncorrectable codewords each. ``cgf_rx_row_skipped`` gives, for such a row, the symbols that a decode would have fixed, so a test can show that the row held line errors.
+
+Each block takes its previous block mode at its block start. Normally that is the mode of the block before. Block 0 takes the value given by ``cgf_rx_hold`` (super-FEC without it), which is how the terminal testbench models a datapath reset, because its receiver restarts with our own transmitter and is back in multiframe long before block 1. A caller that knows the sync of each block start says so with ``cgf_rx_start_sync`` before the block's first word, as the regenerator model does. The held previous mode then stays through every block start out of frame or out of multiframe and moves again only at the first one in sync, as the interface page asks after a datapath reset. For example, after ``rst_n`` alone in frame 0 of the first RS block, the aligner is in multiframe again from frame 3, so frame rows 12 to 17 of that block leave without RS decoding, and the next block start, which is in sync, gives an RS block after an RS block. A codeword counts as corrected when the decoder fixed 1 to 8 symbols and as uncorrectable when it failed. The super-FEC decoder is not run on an RS block, whose result entry is all zero. Its words are queued at the same point as those of a super-FEC block, so the output order does not depend on the mode. A word of an RS block is flagged when one of its four lanes is in a frame row that was not decoded or holds an uncorrectable codeword. In a super-FEC block in bypass the decoder runs as usual and sets the flag, but its bitmap is not applied.
 
 For example, with a request for RS and L = 32 pushed during block 0, block 1 announces 0x60 (RS, d = 32), block 32 announces 0x41, and block 33 is the first RS block and announces 0x7F. Its info words 0 to 1075 are flagged and it counts 288 uncorrectable codewords before any channel error.
 
@@ -135,9 +137,9 @@ Regenerator
 
 The regenerator model (``cgf_regen_*``) takes the raw received line words and gives the line words that ``cgf_regen_top`` must transmit, one for each word received. Its own aligner follows the rules of the interface page ("Aligner to buffer and syndrome generator"): FAS at the lowest of the 512 shifts in hunt, presync, sync with up to two wrong FAS bits, out of frame at the fifth errored FAS, multiframe from two MFAS in a row and lost at the fifth mismatch, and LOF after the given number of frames. A hunt hit is a frame word 0, so the MFAS count advances there as at any other frame word 0. The aligned words are gathered into frames on the aligner's frame word count, and a frame ends early when a hunt hit restarts the count.
 
-Inside it a receive model decodes the stream as above. The receive model counts frames on its own, so after a slip the regenerator feeds it filler frames until its frame in the block matches MFAS[2:0] of the next received frame. Byte 13 of a frame whose frame word 0 arrived out of frame or out of multiframe is changed to read 0xFF before the receive model sees it, so such a frame never votes. When a block's corrected words come out, the model picks for each word the corrected word, or the received word as it arrived if any frame row of the block up to frame row 47 (its last input word) came out of sync. A word with a lane out of sync is replaced by all ones (ODU-AIS). FAS, the receive MFAS count and the announcement are then written into info word 0 of every frame.
+Inside it a receive model decodes the stream as above. The receive model counts frames on its own, so after a slip the regenerator feeds it filler frames until its frame in the block matches MFAS[2:0] of the next received frame. Byte 13 of a frame whose frame word 0 arrived out of frame or out of multiframe is changed to read 0xFF before the receive model sees it, so such a frame never votes. When a block's corrected words come out, the model picks for each word of a super-FEC block the corrected word, or the received word as it arrived if any frame row of the block up to frame row 47 (its last input word) came out of sync. In an RS block the choice is made per frame row, as the specification asks: the lanes of a frame row whose 255 lanes all arrived in frame and in multiframe carry the RS corrections, and the other lanes are taken as received. A word with a lane out of sync is replaced by all ones (ODU-AIS). FAS, the receive MFAS count and the announcement are then written into info word 0 of every frame.
 
-The transmitted frames are the received frames, with the same lengths and MFAS. When a frame follows one that was cut short, or its MFAS is not the last one plus one, we have a transmit slip. The block in progress ends with the frame before, and the encoder is held from the slip up to the next block start after it. The frames in between go out with zeros in their super-FEC lanes and RS parity in their RS frame rows, and the block at that block start counts as the first block after a reset. A block is encoded with the model's product encoder and framed by the table of the interface page ("Mode control"), so its frame rows 0 to 17 carry the previous block's parity stream, zeros or RS parity. The first block after ``cgf_regen_new`` counts as the first block after a reset. The transmit mode follows one of two rules:
+The transmitted frames are the received frames, with the same lengths and MFAS. When a frame follows one that was cut short, or its MFAS is not the last one plus one, we have a transmit slip. The block in progress ends with the frame before, and the encoder is held from the slip up to the next block start after it. The frames in between go out with zeros in their super-FEC lanes and RS parity in their RS frame rows, and the block at that block start counts as the first block after a reset. A block is encoded with the model's product encoder and framed by the table of the interface page ("Mode control"), so its frame rows 0 to 17 carry the previous block's parity stream, zeros or RS parity. The first block after ``cgf_regen_new`` counts as the first block after a reset. A datapath reset alone is modelled by a new regenerator that is given the held modes with ``cgf_regen_hold``. The testbench takes the receive modes from ``cgf_regen_rx_modes`` of the old one at the fall of ``rst_n`` and the transmit mode from the last block on ``tx_line``, because the model's transmitter runs about half a block ahead of the design's. The transmit mode follows one of two rules:
 
 * by default it changes only through ``cgf_regen_tx_request(regen, block, mode, lead)``, which the transmitter takes at the start of the given block and counts down as the terminal model does, and byte 13 is the transmitter's own announcement;
 * with ``cgf_regen_follow`` set, each block is sent in the mode it was received in and byte 13 keeps the received byte. An ODU-AIS word keeps 0xFF there, as the specification asks.
@@ -163,8 +165,10 @@ Transmit blocks are numbered as they are sent, a block cut by a slip or begun at
      - Transmit mode rules above. A request returns 1 while another waits or counts down or while the mode follows the receiver, and -1 for a mode or lead out of range
    * - ``cgf_regen_lof_frames(regen, frames)``, ``cgf_regen_align_status(regen, align)``
      - LOF frame count of the aligner, and its state (in frame, in multiframe, shift, LOF, LOF seen, hunt hits)
+   * - ``cgf_regen_hold(regen, tx_mode, rx_mode, rx_prev_mode)``, ``cgf_regen_rx_modes(regen, mode, prev_mode)``
+     - Modes kept through a datapath reset alone, given to a new regenerator, and the receive mode and previous block mode of the block in progress. A frame begun at a block start counts as past that block start, as in the design, although the receive model takes the frame only when it ends
    * - ``cgf_regen_block_status(regen, block, status)``
-     - Whether a sent block was corrected, its ODU-AIS words, its transmit and receive modes, byte 13 of its first frame, its first MFAS, whether the encoder was held, and its line words
+     - Whether a sent block was corrected, its ODU-AIS words, its transmit and receive modes, byte 13 of its first frame, its first MFAS, whether the encoder was held, its line words, and its RS frame rows that arrived in sync but were not RS decoded, with the symbols a decode would have fixed in them
    * - ``cgf_regen_check_new``, ``_push(check, line, mode)``, ``_pop(check, info)``, ``_pop_mfas(check, info, mfas)``, ``_counts_get``
      - Stream check and its counts
 

@@ -643,7 +643,7 @@ An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged
 Regenerator top
 ---------------
 
-A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
+A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. After ``rst_n`` alone the testbench starts a new model and gives it the modes that the datapath keeps: the receive mode and previous block mode of the block in progress, from the old model at the fall, and the transmit mode of the last block on ``tx_line``. A receive switch that had not reached ``tx_line`` then still counts as a ``MODE_RX`` event. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
 
 Every test below sends every transmitted word exactly 5,826 cycles after its received word. The runs take 5 to 86 CPU seconds each (``mode-change`` the most, see "Run time of the top tests"), and the Verilator build of the testbench took 19 minutes of wall time and 21 CPU minutes with ``-j 2`` at a load of about 16, before the build kept long loops rolled (see "Top testbench builds").
 
@@ -658,7 +658,7 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - Target
      - Status
    * - Model self-test
-     - Super-FEC relay at 3.76e-3 gives back exactly the far end's line words, and so does a relay with ``fec_follow`` across a change to RS. Super-FEC to RS, RS to super-FEC and RS to RS: every info word equals the far end's, and the stream decodes clean. A flipped info bit and a flipped bit in a zero FEC area are both seen by the stream check. Through the model's own aligner: three frames dropped by the far end and 100 bits put into the line (at least two slips), a bit offset of 137 from the start, and an all-ones line for frames 8 to 39 with ``fec_follow`` (LOF, byte 13 of every AIS frame 0xFF and no vote for RS). In each, the stream decodes clean with a FAS at every frame start, and every info word of the whole frames of the last blocks equals the far end's word of the same MFAS.
+     - Super-FEC relay at 3.76e-3 gives back exactly the far end's line words, and so does a relay with ``fec_follow`` across a change to RS. Super-FEC to RS, RS to super-FEC and RS to RS: every info word equals the far end's, and the stream decodes clean. A flipped info bit and a flipped bit in a zero FEC area are both seen by the stream check. Through the model's own aligner: three frames dropped by the far end and 100 bits put into the line (at least two slips), a bit offset of 137 from the start, and an all-ones line for frames 8 to 39 with ``fec_follow`` (LOF, byte 13 of every AIS frame 0xFF and no vote for RS). In each, the stream decodes clean with a FAS at every frame start, and every info word of the whole frames of the last blocks equals the far end's word of the same MFAS. Last, ``rst_n`` alone 30 words into the first RS block after a join to a far end that runs RS at 5e-4, modelled as a new regenerator given the held modes, with the FAS bytes kept clean so that the aligner is in multiframe again from frame 3 of the block. The held modes must be RS with a super-FEC block before, exactly frame rows 12 to 17 must be left without RS decoding (96 symbols that a decode would fix, 78 info words that differ from the far end's), and every other info word from that frame on must equal the far end's.
      - ``test-regen`` (``model``)
      - passing
    * - conv-sf-sf
@@ -717,8 +717,37 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - As ``rs-join`` without the ``rst_n`` alone, with both resets together just before the far end's MFAS 0 of its second multiframe, its first RS block. Both resets put the datapath in reset at once, so the transmit words due from the cycle of the fall on are lost. Our framer restarts on the far end's frame and MFAS, so no slip follows. The receiver joins RS on the d = 63 vote of the first block, the transmitter follows, and the last ``STATUS`` shows RS.
      - ``test-regen``
      - passing. Measured: no slip, 130 clean RS frame rows, 35 agreed votes for RS, ``STATUS`` 0x300.
+   * - reset-rs-first
+     - A far end that runs RS from its first word and runs on through our resets, with errors at 2.0e-3 on its blocks 1 to 3. The receiver joins RS on the vote of block 0, so block 1 is the first RS block, and ``rst_n`` alone falls 30 words into it. The datapath keeps RS and the super-FEC block before, the aligner is in multiframe again at frame 3 of block 1, and the frame rows of block 1 found from there to frame row 17 must leave with their line errors, while its later rows and block 2 are RS decoded (block 2 starts in sync and so follows an RS block). Every word equal to the model and D_REGEN on every word. The test fails unless the model left some frame row of an RS block in sync without RS decoding, with line errors in it.
+     - ``test-regen``
+     - passing. Measured: 6 frame rows (12 to 17) not RS decoded, 342 symbols in them that a decode would fix, 2 slips, 16 CPU s.
+   * - reset-rs-late
+     - As ``reset-rs-first`` with ``rst_n`` alone in frame 6 of block 1. The aligner is in frame at the start of block 2 but in multiframe only from its frame 1, so the previous mode stays held through that block start and the frame rows of block 2 found before its frame row 18 are not RS decoded, although the far end sent them with RS parity.
+     - ``test-regen``
+     - passing. Measured: 14 frame rows (4 to 17 of block 2) not RS decoded, 870 symbols in them that a decode would fix, 17 CPU s. The receive model's earlier rule, which took the previous mode of every block after the first from the block before, RS decodes these rows (checked on the model alone, with the same reset in its self-test scenario).
+   * - lof-rs
+     - The loss of frame of ``lof-mid-block`` on a far end that runs RS from its first word, errors at 2.0e-3 on blocks 2 to 4. The frame rows of block 2 that arrived whole before the fifth errored FAS are RS decoded one by one, the words out of frame go out as ODU-AIS, and block 4 is corrected. Every word equal to the model.
+     - ``test-regen``
+     - passing. Measured: 14 AIS frames and 2 transmit slips while the aligner regains the frame, the same in the model, 21 CPU s.
+   * - both-rs-first
+     - Both resets 30 words into block 1, the first RS block, on the far end of ``reset-rs-first``. The modes return to super-FEC, so the rest of block 1 is received as super-FEC and not decoded, the receiver joins RS again on its first agreed vote, and the frame rows 0 to 17 of its first RS block must leave with their line errors. Every word equal to the model.
+     - ``test-regen``
+     - passing. Measured: 18 frame rows not RS decoded, 1,109 symbols in them that a decode would fix, 19 CPU s.
+   * - slip-rs
+     - A far end that runs RS from its first word drops three frames at the start of frame 2 of block 2, errors at 2.0e-3 on blocks 1 to 5 and ``fec_follow`` low. The receive MFAS jumps while the frame stays in place, the aligner leaves multiframe at the fifth mismatch and takes the received MFAS there, which gives a transmit slip. The frame rows that arrived whole in frame and in multiframe before and after the jump are RS decoded. Every word equal to the model.
+     - ``test-regen``
+     - failing (known failure). 1,593 transmitted words differ from the model. Received frames 16 (frame 0 of block 2) and from 27 on are equal, frames 17 to 21 (the last good frame and the four after the jump) and 23 to 26 (the first four in multiframe after it) differ where the line errors are. The same run at 5e-4 gives 693 differing words in the same frames. The model's regenerator path on the same scenario at 5e-4 gives back every info word of those frames as the far end sent it. A likely cause, from the interface page and not checked in the RTL: the MFAS count jumps from 22 to 25 over the block start at 24, so the slot counter does not advance, and the RS records of frames 25 to 29 are written by slot and frame row over the records of frames 17 to 21 before the readout reaches them. 19 CPU s.
 
-The model picks the corrected or the received words of a block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the tests keep errors out of the blocks next to a loss of frame or a slip, so that reading is not checked. A slip during a pending transmit change, and a slip while the receive mode is RS with ``fec_follow`` low, are not tested. The receive model decodes frame rows 0 to 17 of an RS block as not RS decoded when its block is the first after the model started, while the interface page gives ``rxa_info_prev_rs`` high for the first block after a datapath reset. No test has an RS block first after a reset, so the two have not been compared.
+The model picks the corrected or the received words of a super-FEC block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the super-FEC tests keep errors out of the blocks next to a loss of frame or a slip, so that reading is not checked there. In an RS block it picks per frame row, and ``lof-rs``, ``reset-rs-first``, ``reset-rs-late`` and ``slip-rs`` put line errors on the rows next to the loss of frame, the reset or the slip. A slip during a pending transmit change is not tested.
+
+Cases of the specification that no regenerator test covers:
+
+* ``fec_follow`` across a change from RS back to super-FEC, and a far end that drops a change during its countdown while we follow;
+* ``presetn`` alone during a pending transmit change or in RS mode, and a register reset that lands in a transmit block start;
+* bypass (``FEC_CTRL``) in either receive mode;
+* the PM counters, SD, SF and ``RS_CORR`` and ``RS_UNCORR`` (the terminal tests check them on the same core);
+* the loopback controls, which must have no effect in the regenerator;
+* a transmit slip during the first RS block after super-FEC, and jitter in RS mode.
 
 Run time of the top tests
 -------------------------

@@ -205,12 +205,16 @@ typedef struct {
   int vote_mode;
   int vote_dist;
   int vote_count;
+  int prev_mode;
 } cgf_rx_block;
 
 void cgf_rx_bypass(cgf_rx *rx, int on);
 int cgf_rx_mode(const cgf_rx *rx);
 void cgf_rx_hold(cgf_rx *rx, int mode, int prev_mode);
+void cgf_rx_start_sync(cgf_rx *rx, int sync);
+void cgf_rx_next_start(const cgf_rx *rx, int sync, int *mode, int *prev_mode);
 long cgf_rx_started(const cgf_rx *rx);
+int cgf_rx_row_skipped(const cgf_rx *rx, long block, int brow);
 int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status);
 
 /* Regenerator: received line words in, transmit line words out */
@@ -225,6 +229,8 @@ typedef struct {
   int first_mfas;
   int between;
   long words;
+  int rs_held_rows;
+  int rs_held_symbols;
 } cgf_regen_block;
 
 typedef struct {
@@ -247,6 +253,8 @@ int cgf_regen_pop_block(cgf_regen *regen, uint8_t *line_word, long *block);
 cgf_rx *cgf_regen_rx(cgf_regen *regen);
 void cgf_regen_follow(cgf_regen *regen, int on);
 void cgf_regen_lof_frames(cgf_regen *regen, int frames);
+void cgf_regen_hold(cgf_regen *regen, int tx_mode, int rx_mode, int rx_prev_mode);
+void cgf_regen_rx_modes(const cgf_regen *regen, int *mode, int *prev_mode);
 int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead);
 int cgf_regen_block_status(const cgf_regen *regen, long block, cgf_regen_block *status);
 void cgf_regen_align_status(const cgf_regen *regen, cgf_regen_align *align);

@@ -208,6 +208,30 @@ void cgf_regen_follow(cgf_regen *regen, int on) { regen->follow = on != 0; }
 
 void cgf_regen_lof_frames(cgf_regen *regen, int frames) { regen->lof_frames = frames; }
 
+/* Modes kept through a datapath reset alone, given to a fresh regenerator */
+void cgf_regen_hold(cgf_regen *regen, int tx_mode, int rx_mode, int rx_prev_mode) {
+  regen->tx_mode = tx_mode;
+  cgf_rx_hold(regen->rx, rx_mode, rx_prev_mode);
+}
+
+/* Receive mode and previous mode of the block in progress. A frame begun at a block start has already
+   passed that block start in the design, even though the receive model takes the frame only when it ends. */
+void cgf_regen_rx_modes(const cgf_regen *regen, int *mode, int *prev_mode) {
+  long started = cgf_rx_started(regen->rx);
+  cgf_rx_block status;
+
+  if (regen->frame_len > 0 && (regen->frame_mfas & (CGF_BLK_FRAMES - 1)) == 0) {
+    cgf_rx_next_start(regen->rx, regen->frame_sync[0], mode, prev_mode);
+    return;
+  }
+  if (started == 0 || cgf_rx_block_status(regen->rx, started - 1, &status)) {
+    cgf_rx_next_start(regen->rx, 0, mode, prev_mode);
+    return;
+  }
+  *mode = status.mode;
+  *prev_mode = status.prev_mode;
+}
+
 /* Returns 1 when a change is already waiting or pending or the mode follows the receiver, -1 for a mode or
    lead out of range */
 int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead) {
@@ -444,9 +468,19 @@ static void drain(cgf_regen *regen) {
     if (!rec) abort();
     if (cgf_rx_block_status(regen->rx, block, &rx_status)) abort();
     for (i = 0; i < CGF_FRAME_INFO_WORDS; i++) {
-      const uint8_t *from = regen->complete[keep] ? regen->decoded[keep][fi * CGF_FRAME_INFO_WORDS + i] : rec->raw[i];
+      const uint8_t *decoded = regen->decoded[keep][fi * CGF_FRAME_INFO_WORDS + i];
+      if (rec->word_sync[i] && rx_status.mode == CGF_MODE_RS) {
+        /* RS corrections apply per frame row, to the rows that arrived whole in sync */
+        int k;
+        for (k = 0; k < 4; k++) {
+          int fr = (4 * i + k) / CGF_INFO_LANES;
+          const uint8_t *lane = rec->frow_sync[fr] ? decoded : rec->raw[i];
+          memcpy(words[i] + k * CGF_LANE_BYTES, lane + k * CGF_LANE_BYTES, CGF_LANE_BYTES);
+        }
+        continue;
+      }
       if (rec->word_sync[i]) {
-        memcpy(words[i], from, CGF_WORD_BYTES);
+        memcpy(words[i], regen->complete[keep] ? decoded : rec->raw[i], CGF_WORD_BYTES);
         continue;
       }
       /* ODU-AIS. A transmitter that follows sends its byte 13 as 0xFF too, a reserved mode that never
@@ -455,6 +489,12 @@ static void drain(cgf_regen *regen) {
       ais++;
     }
     tx_frame(regen, rec, words, regen->complete[keep], rx_status.mode, ais);
+    for (i = 0; i < CGF_FRAME_ROWS && rx_status.mode == CGF_MODE_RS; i++) {
+      int skipped = cgf_rx_row_skipped(regen->rx, block, fi * CGF_FRAME_ROWS + i);
+      if (!rec->frow_sync[i] || skipped < 0) continue;
+      regen->status[regen->gather.serial].rs_held_rows++;
+      regen->status[regen->gather.serial].rs_held_symbols += skipped;
+    }
     regen->order_head++;
   }
 }
@@ -481,6 +521,7 @@ static void finish_frame(cgf_regen *regen) {
   memset(filler, 0, sizeof(filler));
   while (regen->rx_frames % CGF_BLK_FRAMES != (regen->frame_mfas & (CGF_BLK_FRAMES - 1))) {
     filler[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
+    if (regen->rx_frames % CGF_BLK_FRAMES == 0) cgf_rx_start_sync(regen->rx, 0);
     for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, filler);
     regen->rx_frames++;
   }
@@ -515,6 +556,7 @@ static void finish_frame(cgf_regen *regen) {
 
   /* the receiver votes only on frames that arrived in frame and in multiframe */
   if (!regen->frame_sync[0]) regen->frame[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
+  if (serial % CGF_BLK_FRAMES == 0) cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
   for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, regen->frame + (long)s * CGF_WORD_BYTES);
   drain(regen);
 }

@@ -313,9 +313,15 @@ struct cgf_rx {
   int sched_mode;
   long sched_block;
   int held_prev_mode;
+
+  /* previous mode held after a reset until a block start in sync, when the caller gives the sync */
+  int track_sync;
+  int start_sync;
+  int prev_held;
   uint8_t announce[CGF_BLK_FRAMES];
   cgf_rx_block *status;
   uint8_t (*row_bad)[CGF_BLK_FROWS];
+  uint8_t (*row_skip)[CGF_BLK_FROWS];
   long started;
   long status_cap;
 };
@@ -328,6 +334,7 @@ cgf_rx *cgf_rx_new(int reverting, int iterations) {
   if (!rx) abort();
   rx->reverting = reverting;
   rx->iterations = iterations;
+  rx->prev_held = 1;
   for (i = 0; i < 3; i++) rx->slot[i].block = -1;
   for (i = 0; i < RX_KEEP; i++) {
     rx->dec[i] = cgf_dec_new();
@@ -346,6 +353,7 @@ void cgf_rx_free(cgf_rx *rx) {
   free(rx->out_flags.data);
   free(rx->status);
   free(rx->row_bad);
+  free(rx->row_skip);
   free(rx);
 }
 
@@ -444,14 +452,18 @@ static void rx_rs_frow(cgf_rx *rx, long block, int brow, uint8_t *frow) {
   uint8_t fixed[CGF_FROW_BYTES];
   int way;
 
-  int prev_mode = block == 0 ? rx->held_prev_mode : rx->status[block - 1].mode;
-
-  if (brow < CGF_PAR_LAG && prev_mode != CGF_MODE_RS) {
+  memcpy(fixed, frow, sizeof(fixed));
+  if (brow < CGF_PAR_LAG && st->prev_mode != CGF_MODE_RS) {
+    int fixes = 0;
     rx->row_bad[block][brow] = 1;
     st->rs_uncorr += CGF_RS_WAYS;
+
+    /* what a decode would have fixed, so that a test can show the row held errors */
+    cgf_rs_decode_frow(fixed, corrected, uncorr);
+    for (way = 0; way < CGF_RS_WAYS; way++) fixes += uncorr[way] ? 0 : corrected[way];
+    rx->row_skip[block][brow] = (uint8_t)(1 + (fixes < 254 ? fixes : 254));
     return;
   }
-  memcpy(fixed, frow, sizeof(fixed));
   cgf_rs_decode_frow(fixed, corrected, uncorr);
   for (way = 0; way < CGF_RS_WAYS; way++) {
     st->rs_uncorr += uncorr[way];
@@ -499,12 +511,14 @@ static void rx_vote(cgf_rx *rx, long block) {
 /* Mode and bypass are taken when a block's first line word arrives */
 static void rx_block_start(cgf_rx *rx, long block) {
   cgf_rx_block *st;
+  int before = rx->mode;
 
   if (block == rx->status_cap) {
     rx->status_cap = rx->status_cap ? 2 * rx->status_cap : 64;
     rx->status = (cgf_rx_block *)realloc(rx->status, rx->status_cap * sizeof(*rx->status));
     rx->row_bad = (uint8_t(*)[CGF_BLK_FROWS])realloc(rx->row_bad, rx->status_cap * sizeof(*rx->row_bad));
-    if (!rx->status || !rx->row_bad) abort();
+    rx->row_skip = (uint8_t(*)[CGF_BLK_FROWS])realloc(rx->row_skip, rx->status_cap * sizeof(*rx->row_skip));
+    if (!rx->status || !rx->row_bad || !rx->row_skip) abort();
   }
   if (rx->sched_valid && rx->sched_block == block) {
     rx->mode = rx->sched_mode;
@@ -513,10 +527,17 @@ static void rx_block_start(cgf_rx *rx, long block) {
   st = &rx->status[block];
   memset(st, 0, sizeof(*st));
   memset(rx->row_bad[block], 0, sizeof(rx->row_bad[block]));
+  memset(rx->row_skip[block], 0, sizeof(rx->row_skip[block]));
   st->mode = rx->mode;
   st->bypass = rx->bypass;
   st->vote_mode = -1;
   st->vote_dist = CGF_ANN_NONE;
+  if (rx->track_sync) {
+    if (rx->start_sync) rx->prev_held = 0;
+    st->prev_mode = rx->prev_held ? rx->held_prev_mode : before;
+  } else {
+    st->prev_mode = block == 0 ? rx->held_prev_mode : before;
+  }
   rx->started = block + 1;
 }
 
@@ -597,7 +618,28 @@ void cgf_rx_hold(cgf_rx *rx, int mode, int prev_mode) {
   rx->held_prev_mode = prev_mode;
 }
 
+/* Whether the next block start arrives in frame and in multiframe. Once given, the previous mode held
+   through a reset moves again only at the first block start in sync. */
+void cgf_rx_start_sync(cgf_rx *rx, int sync) {
+  rx->track_sync = 1;
+  rx->start_sync = sync != 0;
+}
+
+/* Mode and previous mode that the next block start would give */
+void cgf_rx_next_start(const cgf_rx *rx, int sync, int *mode, int *prev_mode) {
+  int held = rx->track_sync ? rx->prev_held && !sync : rx->started == 0;
+  *mode = rx->sched_valid && rx->sched_block == rx->started ? rx->sched_mode : rx->mode;
+  *prev_mode = held ? rx->held_prev_mode : rx->mode;
+}
+
 long cgf_rx_started(const cgf_rx *rx) { return rx->started; }
+
+/* For a frame row of an RS block left without RS decoding, the symbols a decode would have fixed, and -1
+   for any other row */
+int cgf_rx_row_skipped(const cgf_rx *rx, long block, int brow) {
+  if (block < 0 || block >= rx->started || brow < 0 || brow >= CGF_BLK_FROWS) return -1;
+  return rx->row_skip[block][brow] - 1;
+}
 
 int cgf_rx_block_status(const cgf_rx *rx, long block, cgf_rx_block *status) {
   if (block < 0 || block >= rx->started) return -1;

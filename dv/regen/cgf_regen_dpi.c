@@ -47,6 +47,14 @@ int cgf_regen_dpi_lof(void *regen) {
   return align.lof_seen;
 }
 
+void cgf_regen_dpi_hold(void *regen, int tx_mode, int rx_mode, int rx_prev_mode) {
+  cgf_regen_hold((cgf_regen *)regen, tx_mode, rx_mode, rx_prev_mode);
+}
+
+void cgf_regen_dpi_rx_modes(void *regen, int *mode, int *prev_mode) {
+  cgf_regen_rx_modes((const cgf_regen *)regen, mode, prev_mode);
+}
+
 int cgf_regen_dpi_request(void *regen, int block, int mode, int lead) {
   return cgf_regen_tx_request((cgf_regen *)regen, block, mode, lead);
 }
@@ -61,6 +69,15 @@ int cgf_regen_dpi_block(void *regen, int block, int *decoded, int *ais_words, in
   *rx_mode = status.rx_mode;
   *first_mfas = status.first_mfas;
   *between = status.between;
+  return 0;
+}
+
+/* Frame rows of an RS block that arrived in sync but were not RS decoded, and what a decode would have fixed */
+int cgf_regen_dpi_block_held(void *regen, int block, int *rows, int *symbols) {
+  cgf_regen_block status;
+  if (cgf_regen_block_status((cgf_regen *)regen, block, &status)) return -1;
+  *rows = status.rs_held_rows;
+  *symbols = status.rs_held_symbols;
   return 0;
 }
 

@@ -267,6 +267,98 @@ static void tamper(void) {
   far_free(&fe);
 }
 
+/* rst_n alone in frame 0 of the first RS block of a receiver that joined a far end running RS. The far end
+   runs on, so the aligner finds that block again from its frame 3. Its frame rows 12 to 17 must leave
+   without RS decoding (with their line errors), and every later frame row decoded. */
+static void reset_rs(void) {
+  far_end fe;
+  cgf_regen *regen = cgf_regen_new(CGF_RVT_ON, 7);
+  cgf_regen_check *check = cgf_regen_check_new();
+  cgf_regen_check_counts counts;
+  uint8_t line[CGF_WORD_BYTES];
+  uint8_t word[CGF_WORD_BYTES];
+  const long reset_at = BLOCK_WORDS + 30;
+  const int first_mfas = CGF_BLK_FRAMES + 3;
+  long in;
+  long block = -1;
+  long last_block = -1;
+  long held_rows = 0;
+  long held_symbols = 0;
+  long compared = 0;
+  long held_differ = 0;
+  long other_differ = 0;
+  int rx_mode = -1;
+  int prev_mode = -1;
+  int mfas = -1;
+  int slot = 0;
+
+  far_new(&fe, 14, 6);
+  cgf_tx_hold(fe.far, CGF_MODE_RS);
+  cgf_chan_set_pattern(fe.chan, 1, 14, 5.0e-4);
+  for (in = 0; in < 5 * BLOCK_WORDS; in++) {
+    far_line(&fe, line);
+
+    /* clean FAS, so that the aligner is back in multiframe at frame 3 of the cut block */
+    if (in % CGF_FRAME_WORDS == 0) memcpy(line, "\xf6\xf6\xf6\x28\x28\x28", CGF_FAS_BYTES);
+    if (in == reset_at) {
+      cgf_regen_rx_modes(regen, &rx_mode, &prev_mode);
+      cgf_regen_check_free(check);
+      cgf_regen_free(regen);
+      regen = cgf_regen_new(CGF_RVT_ON, 7);
+      check = cgf_regen_check_new();
+      cgf_regen_hold(regen, CGF_MODE_SFEC, rx_mode, prev_mode);
+      last_block = -1;
+      slot = 0;
+    }
+    cgf_regen_push_raw(regen, line);
+    while (cgf_regen_pop_block(regen, line, &block)) {
+      cgf_regen_block status;
+      CHECK(cgf_regen_block_status(regen, block, &status) == 0, "reset-rs block %ld has no status", block);
+      if (block != last_block) {
+        held_rows += status.rs_held_rows;
+        held_symbols += status.rs_held_symbols;
+        last_block = block;
+      }
+      cgf_regen_check_push(check, line, status.tx_mode);
+    }
+    while (cgf_regen_check_pop_mfas(check, word, &mfas)) {
+      long far_slot = (long)mfas * CGF_FRAME_INFO_WORDS + slot;
+      if (in > reset_at && mfas >= first_mfas && far_slot < fe.slots) {
+        int first_lane = 4 * slot;
+        int frow = (mfas % CGF_BLK_FRAMES) * CGF_FRAME_ROWS + first_lane / CGF_INFO_LANES;
+        int held = mfas < 2 * CGF_BLK_FRAMES && frow < CGF_PAR_LAG;
+        uint8_t want[CGF_WORD_BYTES];
+        memcpy(want, fe.sent[far_slot], CGF_WORD_BYTES);
+        if (slot == 0) want[CGF_ANN_BYTE] = word[CGF_ANN_BYTE];
+        if (memcmp(want, word, CGF_WORD_BYTES)) {
+          if (held) held_differ++;
+          else other_differ++;
+        }
+        compared++;
+      }
+      slot = (slot + 1) % CGF_FRAME_INFO_WORDS;
+    }
+  }
+
+  cgf_regen_check_counts_get(check, &counts);
+  printf("reset-rs: modes held rx %d, previous block %d; %ld info words compared, %ld of frame rows 12 to 17 "
+         "differ from the far end, %ld others differ; %ld rows not RS decoded in sync (%ld symbols a decode "
+         "would fix), super-FEC blocks %ld (%ld bad)\n",
+         rx_mode, prev_mode, compared, held_differ, other_differ, held_rows, held_symbols, counts.sfec_blocks,
+         counts.sfec_bad);
+  CHECK(rx_mode == CGF_MODE_RS && prev_mode == CGF_MODE_SFEC, "reset-rs modes at the reset %d %d", rx_mode,
+        prev_mode);
+  CHECK(held_rows == CGF_PAR_LAG - 4 * (first_mfas % CGF_BLK_FRAMES), "reset-rs %ld rows held", held_rows);
+  CHECK(held_symbols > 0 && held_differ > 0, "reset-rs no line error in the rows held");
+  CHECK(other_differ == 0 && compared >= 2 * CGF_BLK_INFO_WORDS, "reset-rs decoded rows differ from the far end");
+  CHECK(counts.sfec_bad == 0 && counts.reserved_bad == 0 && counts.zero_bad == 0 && counts.sfec_blocks > 0,
+        "reset-rs transmitted stream does not decode clean");
+
+  cgf_regen_check_free(check);
+  cgf_regen_free(regen);
+  far_free(&fe);
+}
+
 int main(void) {
   cgf_init();
 
@@ -300,6 +392,8 @@ int main(void) {
     ev.follow = 1;
     run_raw("ais-follow", &ev, 8, 3.76e-3, 6, 6, 0, 1);
   }
+
+  reset_rs();
 
   if (failures) {
     printf("cgf_regen_test: FAIL (%d checks)\n", failures);

@@ -72,6 +72,34 @@ REGEN_ARGS_rs-join := +seed=13 +placement=spread +follow +far_start=1 +far_runs 
 REGEN_ARGS_rs-join-mf := +seed=15 +placement=spread +follow +far_start=1 +far_runs +both_word=65280 +blocks=4 \
 	+expect_join
 
+# A far end that runs RS from its first word and runs on through our resets, so the receiver joins RS on the
+# vote of block 0 and block 1 is the first RS block. Errors at 2.0e-3 go on the far end's blocks 1 to 3.
+# rst_n alone 30 words into block 1: the aligner is back in multiframe at its frame 3, and its frame rows
+# 12 to 17 must leave with their line errors, not RS decoded.
+REGEN_TESTS += reset-rs-first reset-rs-late lof-rs both-rs-first slip-rs
+REGEN_ARGS_reset-rs-first := +seed=16 +placement=spread $(REGEN_ERRORS) +far_rs +far_runs +reset_word=2070 \
+	+ber_first=1 +ber_last=3 +blocks=2 +expect_slips=1 +expect_held
+# rst_n alone in frame 6 of block 1, so the aligner is in frame at the start of block 2 but not yet in
+# multiframe. The previous mode stays held through that block start, and the frame rows of block 2 found
+# before its frame row 18 are not RS decoded either. fec_follow is high, so the transmitter takes the held
+# receive mode after the reset.
+REGEN_ARGS_reset-rs-late := +seed=17 +placement=short $(REGEN_ERRORS) +far_rs +far_runs +follow +reset_word=3600 \
+	+ber_first=1 +ber_last=3 +blocks=2 +expect_slips=1 +expect_held
+# Loss of frame in an RS block, as in lof-mid-block: the frame rows of block 2 that arrived whole in sync
+# are RS decoded. The line errors of blocks 2 to 4 give two slips while the aligner regains the frame, in the
+# design as in the model, so slips are allowed.
+REGEN_ARGS_lof-rs := +seed=18 +placement=long $(REGEN_ERRORS) +far_rs +expect_rx_rs=1 +ber_first=2 +ber_last=4 \
+	+blocks=4 +lof_block=2 +lof_frames=10 +expect_slips=0
+# Both resets 30 words into block 1, the first RS block: the rest of that block is received in super-FEC, the
+# receiver joins RS again on its first agreed vote, and the frame rows 0 to 17 of its first RS block must
+# leave with their line errors
+REGEN_ARGS_both-rs-first := +seed=19 +placement=random +place_seed=19 $(REGEN_ERRORS) +far_rs +far_runs \
+	+both_word=2070 +ber_first=1 +ber_last=4 +blocks=3 +expect_slips=1 +expect_held
+# The far end drops three frames in block 2 while the link runs RS, fec_follow low: a transmit slip with
+# errors in the RS blocks on both sides of it
+REGEN_ARGS_slip-rs := +seed=20 +placement=spread $(REGEN_ERRORS) +far_rs +expect_rx_rs=1 +ber_first=1 \
+	+ber_last=5 +blocks=5 +drop=4590,3 +expect_slips=1
+
 .PHONY: test-regen
 
 $(REGEN_BIN): $(REGEN_TB) $(REGEN_C) dv/model/cgf_model.h $(filter-out -f,$(REGEN_DUT)) \
@@ -109,7 +137,7 @@ regen-run-%: $(REGEN_BIN)
 
 # Tests listed in the README's known issues fail on the RTL today. They run with the others, and
 # their result is printed but does not fail the target.
-REGEN_KNOWN_FAIL :=
+REGEN_KNOWN_FAIL := slip-rs
 
 test-regen: regen-run-model $(REGEN_RUNS)
 	@n=0; for t in model $(REGEN_TESTS); do \

@@ -53,6 +53,23 @@ module tb_cgf_regen;
     output int first_mfas,
     output int between
   );
+  import "DPI-C" function void cgf_regen_dpi_hold(
+    input chandle regen,
+    input int tx_mode,
+    input int rx_mode,
+    input int rx_prev_mode
+  );
+  import "DPI-C" function void cgf_regen_dpi_rx_modes(
+    input chandle regen,
+    output int mode,
+    output int prev_mode
+  );
+  import "DPI-C" function int cgf_regen_dpi_block_held(
+    input chandle regen,
+    input int block,
+    output int rows,
+    output int symbols
+  );
   import "DPI-C" function chandle cgf_regen_dpi_check_new();
   import "DPI-C" function void cgf_regen_dpi_check_free(input chandle check);
   import "DPI-C" function void cgf_regen_dpi_check_push(
@@ -176,6 +193,8 @@ module tb_cgf_regen;
   int expect_slips = -1;
   bit expect_ais = 1'b0;
   bit expect_join = 1'b0;
+  // The run must leave frame rows of an RS block in sync without RS decoding, with line errors in them
+  bit expect_held = 1'b0;
   longint far_words = 0;
   longint ann_errors = 0;
   longint both_cycle = -1;
@@ -247,6 +266,13 @@ module tb_cgf_regen;
   int last_rx_mode = 0;
   int ais_total = 0;
   int raw_blocks = 0;
+  int held_rows_total = 0;
+  int held_symbols_total = 0;
+
+  // Modes the datapath keeps through rst_n alone, taken from the model at the fall
+  int held_tx_mode = 0;
+  int held_rx_mode = 0;
+  int held_rx_prev = 0;
 
   // Register port, one transfer at a time
   cgf_apb apb = new();
@@ -259,9 +285,11 @@ module tb_cgf_regen;
   int int_tag = -1;
   longint final_cycle = -1;
 
+  int print_limit = PRINT_LIMIT;
+
   task automatic fail(input string message, input bit loud = 1'b0);
     errors++;
-    if (loud || errors <= PRINT_LIMIT)
+    if (loud || errors <= print_limit)
       $display("FAIL: %s (%s, cycle %0d)", message, test_name, cycle);
   endtask
 
@@ -334,6 +362,8 @@ module tb_cgf_regen;
     void'($value$plusargs("expect_slips=%d", expect_slips));
     expect_ais  = $test$plusargs("expect_ais");
     expect_join = $test$plusargs("expect_join");
+    expect_held = $test$plusargs("expect_held");
+    void'($value$plusargs("print_limit=%d", print_limit));
     if (offset < 0 || offset > 511) $fatal(1, "FAIL: offset %0d outside 0..511", offset);
     if (jitter < 0 || jitter > CGF_JITTER) $fatal(1, "FAIL: jitter %0d outside 0..%0d", jitter, CGF_JITTER);
     if (both_word >= 0 && !$test$plusargs("watchdog="))
@@ -465,11 +495,12 @@ module tb_cgf_regen;
   function automatic bit [511:0] next_rx_word();
     bit [511:0] line = far_line();
     bit [511:0] hit;
-    longint block = rx_words / CGF_BLK_WORDS;
+    // A far end that runs on through our resets takes its errors by its own block number
+    longint block = (far_runs ? far_words - 1 : rx_words) / CGF_BLK_WORDS;
     longint frame = rx_words / CGF_FRAME_WORDS;
     // A block's pattern reaches into the next block's frame rows 0 to 17, so the channel is only set
     // again when the error rate changes
-    if (rx_words % CGF_BLK_WORDS == 0) begin
+    if ((far_runs ? far_words - 1 : rx_words) % CGF_BLK_WORDS == 0) begin
       real block_ber = block >= ber_first && block <= ber_last ? (far_mode != 0 ? rs_ber : ber) : 0.0;
       if (block_ber != chan_ber)
         cgf_dpi_chan_set_pattern(chan, int'(block_ber > 0.0), ber_seed, block_ber);
@@ -538,6 +569,16 @@ module tb_cgf_regen;
     last_rx_mode = rx_mode;
     ais_total += ais_words;
     if (!decoded) raw_blocks++;
+    begin
+      int rows;
+      int symbols;
+      if (cgf_regen_dpi_block_held(model, block, rows, symbols) == 0 && rows > 0) begin
+        held_rows_total += rows;
+        held_symbols_total += symbols;
+        $display("  %s epoch %0d block %0d: %0d RS frame rows in sync not RS decoded, %0d symbols a decode would fix",
+                 test_name, epoch, block, rows, symbols);
+      end
+    end
     if (ais_words > 0 || !decoded || between || first_mfas % CGF_BLK_FRAMES != 0)
       $display(
           "  %s epoch %0d block %0d from MFAS %0d: %0d AIS words, %s%s, rx mode %0d, tx mode %0d",
@@ -623,6 +664,12 @@ module tb_cgf_regen;
       quiet_until = -1;
       feeding = 1'b0;
 
+      // The transmit mode is that of the block on tx_line, the model's transmitter being ahead. A receive
+      // switch not yet on tx_line has still raised its interrupt.
+      cgf_regen_dpi_rx_modes(model, held_rx_mode, held_rx_prev);
+      held_tx_mode = epoch_tx_mode;
+      if (held_rx_mode != epoch_rx_mode) rx_switched = 1'b1;
+
       // words in flight from the ports' last working cycle on are lost
       while (due.size() > 0 && due[due.size()-1] >= quiet_from) void'(due.pop_back());
     end
@@ -631,6 +678,11 @@ module tb_cgf_regen;
       release_cycle = cycle + 1;
       epoch = 1;
       start_epoch();
+      cgf_regen_dpi_hold(model, held_tx_mode, held_rx_mode, held_rx_prev);
+      epoch_tx_mode = held_tx_mode;
+      epoch_rx_mode = held_rx_mode;
+      $display("%s rst_n alone: modes held tx %0d, rx %0d, rx block before %0d", test_name, held_tx_mode,
+               held_rx_mode, held_rx_prev);
       feeding = 1'b1;
       feed_from = release_cycle + 3;
       quiet_until = feed_from + D_REGEN;
@@ -710,6 +762,9 @@ module tb_cgf_regen;
         "%s transmitted frames: %0d (%0d cut, %0d without FAS at word 0), %0d slips, %0d agreed votes (%0d for RS), %0d AIS frames (%0d with byte 13 not 0xFF), %0d announcement bytes made wrong",
         test_name, frames_total, cut_total, frames_bad_total, slips_total, votes_total,
         votes_rs_total, ais_frames_total, ais_ann_bad_total, ann_errors);
+    if (expect_held || held_rows_total > 0)
+      $display("%s RS frame rows in sync not RS decoded: %0d, %0d symbols a decode would fix", test_name,
+               held_rows_total, held_symbols_total);
     if (jitter > 0)
       $display("%s jitter: %0d words at -%0d cycles and %0d at +%0d", test_name,
                rx_gearbox.early_words, jitter, rx_gearbox.late_words, jitter);
@@ -735,6 +790,8 @@ module tb_cgf_regen;
     if (expect_ais && (ais_frames_total == 0 || ais_ann_bad_total != 0 || votes_rs_total != 0))
       fail("AIS frames missing, or sent with byte 13 other than 0xFF, or a vote for RS on tx_line",
            1'b1);
+    if (expect_held && (held_rows_total == 0 || held_symbols_total == 0))
+      fail("no RS frame row with line errors left without RS decoding", 1'b1);
     if (expect_join && (!rx_switched_epoch || !tx_switched_epoch || last_rx_mode != 1 || last_tx_mode != 1))
       fail($sformatf(
            "after the last reset the model ends in rx mode %0d, tx mode %0d, not joined to RS",

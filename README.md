@@ -89,6 +89,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Corrected-bit counters against the injected errors, RS at 2.0e-3, injector random and mask | equal on every decoded codeword | equal on every RS-decoded frame row with at most 8 byte errors per codeword (206 and 142 rows), the rest equal to the model's corrections | `make test-top` (`pm-rs-random`, `pm-rs-mask`) |
 | LOF declared and cleared, its interrupt and `irq` | after `CGF_LOF_FRAMES` frames each way | 24 frames in the CI build, 2,568 in the default build | `make test-top-lof`, `make top-lof-full` |
 | Regenerator delay, every transmitted line word, four conversions, mode change, LOF, each reset alone | D_REGEN on every word, words equal to the model's re-encoding | 5,826 on every word, every word equal | `make test-regen` |
+| Regenerator frame rows of an RS block that arrive in sync but are not RS decoded, `rst_n` alone in frame 0 and in frame 6 of the first RS block | words equal to the model's, line errors left in those rows | 6 rows (12 to 17) and 14 rows (4 to 17 of the next block), every word equal | `make test-regen` (`reset-rs-first`, `reset-rs-late`) |
 | Line and branch coverage of the shipped RTL, merged over the CI test runs, every exclusion with its reason | 90% of lines and of branches, per unit and for the whole design | every unit at 97.3% or above, whole design 99.9% of lines and 99.7% of branches (Verilator points on procedural blocks and branch arms) | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit, or listed with its reason | all hit but `C11_col153_row1` and `C12_full_group` (listed) | `make coverage` |
 | Decode cut by the readout after a pause of the receive line, in row pass 1 and in a later half-pass | received words out, every word flagged, latency shorter by exactly the pause | as expected, block latency 958 cycles after a pause of one 374-cycle gearbox period | `make test-top` (`decode-cut`, `decode-cut-late`) |
@@ -141,7 +142,8 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - Reverting beats plain decoding at seven iterations (`make revert-table`), but not plain decoding at ten iterations. The reference letter's claim that seven iterations with reverting beat ten without is not reproduced.
 - The RTL threshold target stays 3.76e-3, the figure recorded before any RTL. The model with reverting reaches 3.79e-3. With reverting on, block 1707 fails at 3.72e-3 in the model, below the recorded figure, as it also does without reverting.
 - The dead-pattern flag is not applied to the flips of column pass 7, because no row pass follows it. Pattern 144 at 3.76e-3 is flagged although it decodes correctly (`make dead-4x4`). The area of the flag alone in `cgf_rvt` (about 7,000 flops) is not measured (the whole unit with the flag meets timing before placement, `make synth-rvt`), and the reference decoder of `cgf_model_test` does not implement the flag independently.
-- The regenerator model RS-decodes frame rows 0 to 17 of a first RS block cut by a datapath reset, where the RTL now flags them. No regenerator test covers that case.
+- In the regenerator, a receive MFAS jump while the link runs RS (`slip-rs`, three frames dropped by the far end) leaves the words of the frame rows around the jump different from the model's, although those rows arrived in frame and in multiframe. The test runs as a known failure (`REGEN_KNOWN_FAIL`), and the test plan gives the frames that differ and a likely cause.
+- The terminal testbench's receive model holds the previous block mode through block 0 after a datapath reset, not up to the first block start in frame and in multiframe as the interface page asks. The two agree whenever the aligner is in multiframe before block 1, which holds in every terminal test. The regenerator model follows the interface page.
 - The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
 - A frame row whose RS readout is cut (outside the gearbox envelope only) loses its counts.
