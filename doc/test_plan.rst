@@ -722,9 +722,9 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - ``test-regen``
      - passing. Measured: 6 frame rows (12 to 17) not RS decoded, 342 symbols in them that a decode would fix, 2 slips, 16 CPU s.
    * - reset-rs-late
-     - As ``reset-rs-first`` with ``rst_n`` alone in frame 6 of block 1. The aligner is in frame at the start of block 2 but in multiframe only from its frame 1, so the previous mode stays held through that block start and the frame rows of block 2 found before its frame row 18 are not RS decoded, although the far end sent them with RS parity.
+     - As ``reset-rs-first`` with ``rst_n`` alone in frame 6 of block 1 and ``fec_follow`` high. The aligner is in frame at the start of block 2 but in multiframe only from its frame 1, so the previous mode stays held through that block start and the frame rows of block 2 found before its frame row 18 are not RS decoded, although the far end sent them with RS parity. The transmitter follows the held receive mode, so it sends RS from the first block after the reset.
      - ``test-regen``
-     - passing. Measured: 14 frame rows (4 to 17 of block 2) not RS decoded, 870 symbols in them that a decode would fix, 17 CPU s. The receive model's earlier rule, which took the previous mode of every block after the first from the block before, RS decodes these rows (checked on the model alone, with the same reset in its self-test scenario).
+     - passing. Measured: 14 frame rows (4 to 17 of block 2) not RS decoded, 870 symbols in them that a decode would fix, 115 clean RS frame rows on ``tx_line``, 19 CPU s. The receive model's earlier rule, which took the previous mode of every block after the first from the block before, RS decodes these rows (checked on the model alone, with the same reset in its self-test scenario).
    * - lof-rs
      - The loss of frame of ``lof-mid-block`` on a far end that runs RS from its first word, errors at 2.0e-3 on blocks 2 to 4. The frame rows of block 2 that arrived whole before the fifth errored FAS are RS decoded one by one, the words out of frame go out as ODU-AIS, and block 4 is corrected. Every word equal to the model.
      - ``test-regen``
@@ -748,6 +748,8 @@ Cases of the specification that no regenerator test covers:
 * the PM counters, SD, SF and ``RS_CORR`` and ``RS_UNCORR`` (the terminal tests check them on the same core);
 * the loopback controls, which must have no effect in the regenerator;
 * a transmit slip during the first RS block after super-FEC, and jitter in RS mode.
+
+The five RS tests at the end of the list (``reset-rs-first`` to ``slip-rs``) add about 94 CPU seconds to ``test-regen``, measured one run each, two at a time, at a load of about 15.
 
 Run time of the top tests
 -------------------------
