@@ -643,7 +643,7 @@ An earlier ``top-2000`` run failed on blocks 173 and 174, which came out flagged
 Regenerator top
 ---------------
 
-A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. After ``rst_n`` alone the testbench starts a new model and gives it the modes that the datapath keeps: the receive mode and previous block mode of the block in progress, from the old model at the fall, and the transmit mode of the last block on ``tx_line``. A receive switch that had not reached ``tx_line`` then still counts as a ``MODE_RX`` event. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
+A model far end (the model's transmitter with seeded client words) goes through the model's channel into ``rx_line`` of ``cgf_regen_top``, and every transmitted line word is compared with the model's regenerator path (``cgf_regen.c``). The model takes the raw line words and frames them with its own aligner, written from the rules of the interface page (FAS at the lowest of 512 shifts in hunt, presync, sync with two wrong bits allowed, five errored FAS, multiframe from two MFAS in a row, five MFAS mismatches, ``CGF_LOF_FRAMES``). It then decodes the received stream as the receive model does, sends every word with a lane out of frame or out of multiframe as ODU-AIS, and frames and encodes the words again on the receive frame and MFAS. A received frame that is cut short, or one whose MFAS does not follow the last, is a transmit slip: the block in progress ends there, and the encoder stays in reset up to the next block start after the slip. The model takes a hunt hit as a frame word 0, so the MFAS count advances by one there, as at any other frame word 0. The receive model is fed filler frames after a slip so that its blocks stay on the received MFAS, and the announcement byte of a frame that arrived out of frame or out of multiframe is made to read 0xFF there, so it never votes. After ``rst_n`` alone the testbench starts a new model and gives it the modes that the datapath keeps: the receive mode and previous block mode of the block in progress, from the old model at the fall, and the transmit mode of the last block on ``tx_line``. A receive switch that had not reached ``tx_line`` then still counts as a ``MODE_RX`` event. Every ``tx_line_valid`` must come exactly D_REGEN = 5,826 cycles after a received word, and the model also decodes the stream that ``tx_line`` carried. It finds the frames of that stream by their FAS, so a slip shows there as a frame cut short or an MFAS that does not follow. Every whole super-FEC block must be a product codeword with zero reserved bits, every RS codeword of a whole RS frame row must be clean, and the FEC lanes of frame rows 0 to 17 after a reset, a slip or an RS block, and of every super-FEC frame row from a slip to the next block start, must be zero. A test fails when the stream shows a slip that its stimulus does not call for. At the end ``STATUS`` must show the model's transmit and receive modes with nothing pending, and ``INT_STATUS`` must show LOF exactly when the aligner rules give it, a mode event for each side that switched since the last register reset and no transmit underrun, discard or flip out of bounds. The testbench sets ``CGF_LOF_FRAMES`` to 3. Its gearbox draws every word over the full jitter range, each end a quarter of the time, and sends the drawn cycles in order. A word can only take -J where the words before it leave room, so the jitter test uses bunched gaps and fails unless some word is moved by exactly -32 and some by exactly +32 cycles. The sub-test names are the ``REGEN_TESTS`` of ``dv/regen/regen.mk``, and ``test-regen`` also runs the self-test of the model's regenerator path.
 
 Every test below sends every transmitted word exactly 5,826 cycles after its received word. The runs take 5 to 86 CPU seconds each (``mode-change`` the most, see "Run time of the top tests"), and the Verilator build of the testbench took 19 minutes of wall time and 21 CPU minutes with ``-j 2`` at a load of about 16, before the build kept long loops rolled (see "Top testbench builds").
 
@@ -732,24 +732,28 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
    * - both-rs-first
      - Both resets 30 words into block 1, the first RS block, on the far end of ``reset-rs-first``. The modes return to super-FEC, so the rest of block 1 is received as super-FEC and not decoded, the receiver joins RS again on its first agreed vote, and the frame rows 0 to 17 of its first RS block must leave with their line errors. Every word equal to the model.
      - ``test-regen``
-     - passing. Measured: 18 frame rows not RS decoded, 1,109 symbols in them that a decode would fix, 19 CPU s.
+     - passing. Measured: the five frames of block 1 found in sync agree on RS, so block 2 is the first RS block, with 18 frame rows not RS decoded and 1,109 symbols in them that a decode would fix, 19 CPU s.
    * - slip-rs
      - A far end that runs RS from its first word drops three frames at the start of frame 2 of block 2, errors at 2.0e-3 on blocks 1 to 5 and ``fec_follow`` low. The receive MFAS jumps while the frame stays in place, the aligner leaves multiframe at the fifth mismatch and takes the received MFAS there, which gives a transmit slip. The frame rows that arrived whole in frame and in multiframe before and after the jump are RS decoded. Every word equal to the model.
      - ``test-regen``
      - failing (known failure). 1,593 transmitted words differ from the model. Received frames 16 (frame 0 of block 2) and from 27 on are equal, frames 17 to 21 (the last good frame and the four after the jump) and 23 to 26 (the first four in multiframe after it) differ where the line errors are. The same run at 5e-4 gives 693 differing words in the same frames. The model's regenerator path on the same scenario at 5e-4 gives back every info word of those frames as the far end sent it. A likely cause, from the interface page and not checked in the RTL: the MFAS count jumps from 22 to 25 over the block start at 24, so the slot counter does not advance, and the RS records of frames 25 to 29 are written by slot and frame row over the records of frames 17 to 21 before the readout reaches them. 19 CPU s.
+   * - preset-rs
+     - ``presetn`` alone in block 3 with a far end that runs RS from its first word (RS received from block 1, errors at 2.0e-3 on blocks 1 to 3), well after the switch of block 1 has reached ``tx_line``. Both active modes hold, the RS traffic is untouched and every word equal to the model, ``SCRATCH`` is back at 0 and ``INT_STATUS`` holds no mode event from before the register reset.
+     - ``test-regen``
+     - passing. Measured: ``STATUS`` 0x200 (receive RS) at the end, 21 CPU s.
 
 The model picks the corrected or the received words of a super-FEC block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the super-FEC tests keep errors out of the blocks next to a loss of frame or a slip, so that reading is not checked there. In an RS block it picks per frame row, and ``lof-rs``, ``reset-rs-first``, ``reset-rs-late`` and ``slip-rs`` put line errors on the rows next to the loss of frame, the reset or the slip. A slip during a pending transmit change is not tested.
 
 Cases of the specification that no regenerator test covers:
 
 * ``fec_follow`` across a change from RS back to super-FEC, and a far end that drops a change during its countdown while we follow;
-* ``presetn`` alone during a pending transmit change or in RS mode, and a register reset that lands in a transmit block start;
+* ``presetn`` alone during a pending transmit change, and a register reset that lands in a transmit block start;
 * bypass (``FEC_CTRL``) in either receive mode;
 * the PM counters, SD, SF and ``RS_CORR`` and ``RS_UNCORR`` (the terminal tests check them on the same core);
 * the loopback controls, which must have no effect in the regenerator;
 * a transmit slip during the first RS block after super-FEC, and jitter in RS mode.
 
-The five RS tests at the end of the list (``reset-rs-first`` to ``slip-rs``) add about 94 CPU seconds to ``test-regen``, measured one run each, two at a time, at a load of about 15.
+The six RS tests at the end of the list (``reset-rs-first`` to ``preset-rs``) add about 115 CPU seconds to ``test-regen``, measured one run each, two at a time, at a load of about 15.
 
 Run time of the top tests
 -------------------------

@@ -76,7 +76,7 @@ REGEN_ARGS_rs-join-mf := +seed=15 +placement=spread +follow +far_start=1 +far_ru
 # vote of block 0 and block 1 is the first RS block. Errors at 2.0e-3 go on the far end's blocks 1 to 3.
 # rst_n alone 30 words into block 1: the aligner is back in multiframe at its frame 3, and its frame rows
 # 12 to 17 must leave with their line errors, not RS decoded.
-REGEN_TESTS += reset-rs-first reset-rs-late lof-rs both-rs-first slip-rs
+REGEN_TESTS += reset-rs-first reset-rs-late lof-rs both-rs-first slip-rs preset-rs
 REGEN_ARGS_reset-rs-first := +seed=16 +placement=spread $(REGEN_ERRORS) +far_rs +far_runs +reset_word=2070 \
 	+ber_first=1 +ber_last=3 +blocks=2 +expect_slips=1 +expect_held
 # rst_n alone in frame 6 of block 1, so the aligner is in frame at the start of block 2 but not yet in
@@ -99,6 +99,10 @@ REGEN_ARGS_both-rs-first := +seed=19 +placement=random +place_seed=19 $(REGEN_ER
 # errors in the RS blocks on both sides of it
 REGEN_ARGS_slip-rs := +seed=20 +placement=spread $(REGEN_ERRORS) +far_rs +expect_rx_rs=1 +ber_first=1 \
 	+ber_last=5 +blocks=5 +drop=4590,3 +expect_slips=1
+# presetn alone in block 3 while the link runs RS, well after the switch of block 1 has reached tx_line:
+# both active modes hold and the RS traffic is untouched
+REGEN_ARGS_preset-rs := +seed=21 +placement=long $(REGEN_ERRORS) +far_rs +expect_rx_rs=1 +ber_first=1 +ber_last=3 \
+	+blocks=3 +preset_word=6630
 
 .PHONY: test-regen
 

@@ -728,6 +728,11 @@ module tb_cgf_regen;
       presetn <= 1'b1;
       preset_level = 1'b1;
       preset_release = cycle + 1;
+
+      // INT_STATUS starts again, so a mode event must come after the register reset to be expected. The
+      // testbench learns of a switch only when its block reaches tx_line, so a test must place presetn
+      // more than D_REGEN after the last switch.
+      {rx_switched, tx_switched} = 2'b00;
       after_preset_tag = apb_push(1'b0, REG_SCRATCH, '0);
       id_tag = apb_push(1'b0, REG_ID, '0);
       void'(apb_push(1'b1, REG_INT_ENABLE, 32'h1FFF));
