@@ -865,6 +865,8 @@ The solver lane of ``cgf_bch`` has no feedback, so its result depends only on th
 
 ``cgf_rxa`` is too wide for a solver at the line word, so its FAS compare is cut. The sby script puts a cut point on the hunt hit and on the count of wrong FAS bits at the locked position, which leaves free frame-level inputs in every cycle, and the harness follows hunt, presync, sync, OOF and LOF by counting words and frames. LOF runs at the default of 2,568 frames, because the proof is by induction and does not have to reach the count. The receive mode and bypass are proved on ``cgf_rxa_mode`` alone, with free info word tags.
 
+The syndrome invariant of ``cgf_itr`` (spec, "Crossing updates") is proved by induction rather than by a bounded run, because one block takes 404 cycles after ``syn_hand_c``. The harness keeps a shadow syndrome for one row and one column, both chosen freely at the start and then held, so the proof covers every row and column. A shadow starts from the loads of handoff A, B or C and the parity updates (with a GF(2^5) multiplier of the harness's own), and every bitmap write adds the syndrome of its flips. Between half-passes each stored syndrome must equal its shadow. Inside a half-pass the helper invariants add the work in flight. While a column-pass group is between stages 3 and 14, SC holds undos that the bitmap lacks. At stage 15 the owning syndrome is cleared while its bitmap write is one cycle away. For the crossing dimension, the accumulator entry holds flips that are not folded yet, scaled by alpha^(4j) for each group still to come. Further helpers tie the solver word and the results in flight to the stored syndrome, and the pipeline tags to the sequencer count. The bitmap is taken as ``cgf_itr`` sends it (``itr_flip_map``). The bounds check of ``cgf_rvt`` passes every position at the reduced size.
+
 The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request held while ``pready`` is low, ``pstrb`` zero on a read) and the power-up rule that both resets are low together for three clocks. Its main task also assumes that each reset input, once low, stays low for at least three clocks. Reset cycles are counted as on the interface page, with the edge that first samples a change as edge 1.
 
 .. list-table::
@@ -925,6 +927,12 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - smtbmc yices
      - 6 s
      - ``formal-itr``
+   * - ``cgf_itr`` syndrome invariant
+     - The syndrome store, accumulators and flip matrix of ``cgf_itr`` are real. Solver results are free, except that a success must name positions within the length whose syndromes add up to the word the lane was given eight cycles earlier. Undos, vetoes and ``buf_rd_start`` are free, and the handoffs and column parity updates come in the order of ``cgf_syn``. At every half-pass boundary and between blocks, the followed row and column syndromes equal their loaded values (handoffs and parity updates) plus the syndromes of every flip sent to the bitmap since handoff A. Within a half-pass the same holds once the work in flight is added, and each bitmap write holds exactly the group's flip events.
+     - unbounded (k-induction, depth 2, with helper invariants)
+     - smtbmc bitwuzla
+     - 144 s
+     - ``formal-itrsyn``
    * - ``cgf_buf`` pacing and bitmap
      - The pacing ring returns the ``rxa_first`` pulse of any chosen cycle exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` - 12 cycles later (the 12 cycles of the read pipeline follow it), with the ring RAM replaced by a model whose read data are free except at the one tracked word. A flip bitmap gives its one-port banks at most one of a fetch, an update read and an update write in a cycle, and every update write follows its own read in the cycle before, with any request pattern.
      - unbounded (k-induction, depth 3)
@@ -932,16 +940,16 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - 3 s
      - ``formal-buf``
 
-The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
+The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. ``make formal-itrsyn`` took 144 s of CPU time and 140 s of wall time on its own. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
 
-The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
+The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). ``cgf_itr_chk`` carries the syndrome invariant as ``a_syn_inv`` at both sizes. It mirrors the handoff loads and parity updates, adds the syndrome of every flip that leaves for the bitmap, and compares all of SR and SC with the sums in the cycle after each fold. The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
 
 Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate`` and ``explain``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
 
 The ``pulse`` task found a fault in the reset sequencer. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 left the datapath in reset in cycle 8 while ``csr_dp_hold`` was low, so the register side sampled a datapath in reset. The hold was taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changed again within three clocks opened the hold early. The hold now ends only when every stage of the chain has seen the release, and the task passes.
-The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``).
+The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a row syndrome clear that skips lane 3 (``formal-itrsyn``, induction fails on ``h_own``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``). The same lane-3 fault fires ``a_syn_inv`` of ``cgf_itr_chk`` in the reduced ``tb_itr`` at cycle 1,151.
 
-Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant (every stored syndrome equals that of the received block XOR the flip bitmap at each half-pass boundary) has no proof and is checked against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
+Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant is proved at the reduced size only. At full size it is checked by ``a_syn_inv`` and against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
 
 Coverage
 --------
@@ -1262,7 +1270,7 @@ Make targets
      - CI, in place of ``test``
      - passing (see "Coverage")
    * - ``formal``
-     - The SymbiYosys proofs of "Formal proofs" above (``formal-bch``, ``formal-csr``, ``formal-rxa``, ``formal-itr``, ``formal-buf``). Each property also runs as SVA in Verilator.
+     - The SymbiYosys proofs of "Formal proofs" above (``formal-bch``, ``formal-csr``, ``formal-rxa``, ``formal-itr``, ``formal-itrsyn``, ``formal-buf``). Each property also runs as SVA in Verilator.
      - CI
      - passing
    * - ``mutants``

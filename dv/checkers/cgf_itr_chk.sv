@@ -36,9 +36,22 @@ module cgf_itr_chk (
     ev_valid,
     res_pass,
     res_col,
-    veto
+    veto,
+    flip_map,
+    flip_col,
+    flip_group,
+    syn_row,
+    syn_col,
+    syn_prow,
+    cpar_valid,
+    cpar_group,
+    cpar_upd,
+    sr,
+    sc
 );
+  `include "cgf_gf.vh"
   `include "cgf_code.vh"
+  `include "cgf_frame.vh"
   `include "cgf_sched.vh"
 
   localparam int Undos = 3;
@@ -80,6 +93,17 @@ module cgf_itr_chk (
   input logic [2:0] res_pass;
   input logic res_col;
   input logic [CGF_NSOLV-1:0] veto;
+  input logic [CGF_NSOLV*CGF_GRID-1:0] flip_map;
+  input logic flip_col;
+  input logic [CGF_GW-1:0] flip_group;
+  input logic [CGF_INFO_ROWS*CGF_SW-1:0] syn_row;
+  input logic [CGF_COLS*CGF_SW-1:0] syn_col;
+  input logic [CGF_PAR*CGF_SW-1:0] syn_prow;
+  input logic cpar_valid;
+  input logic [CGF_GW-1:0] cpar_group;
+  input logic [CGF_CPAR_COLS*CGF_SW-1:0] cpar_upd;
+  input logic [CGF_ROWS*CGF_SW-1:0] sr;
+  input logic [CGF_COLS*CGF_SW-1:0] sc;
 
   localparam logic [2:0] StateHidden = 3'd1;
   localparam int LastGroup = CGF_GROUPS - 1;
@@ -224,6 +248,122 @@ module cgf_itr_chk (
   assert property (cut |=> blk_done && blk_decoded && blk_uncorr && vld == '0 && !bch_in_valid &&
                    !res_valid && !flip_valid && !pre_valid && !decoding);
 
+  // Syndrome invariant (formal-itrsyn at the reduced size). The loads and column parity updates of
+  // the block are mirrored in ld_row and ld_col, and the syndromes of the flips that leave for the
+  // bitmap are summed in fl_row and fl_col, which start again at every handoff A. In the cycle after
+  // each fold every SR and SC must equal the sum of the two. Tracking stops at a cut.
+  localparam int Chunk = (CGF_GRID < 64) ? CGF_GRID : 64;
+  localparam logic [CGF_SW-1:0] CparStep = {
+    cgf_gf_alpha(5 * CGF_PAR), cgf_gf_alpha(3 * CGF_PAR), cgf_gf_alpha(CGF_PAR)
+  };
+
+  logic [CGF_SW-1:0] syn_tab[CGF_Q];
+  initial begin : syn_table
+    logic [CGF_SW-1:0] v;
+    v = {CGF_M'(1), CGF_M'(1), CGF_M'(1)};
+    for (int d = 0; d < CGF_Q; d++) begin
+      syn_tab[d] = v;
+      v = {cgf_gf_mul(v[CGF_S5_LSB+:CGF_M], cgf_gf_alpha(5)),
+           cgf_gf_mul(v[CGF_S3_LSB+:CGF_M], cgf_gf_alpha(3)),
+           cgf_gf_mul(v[CGF_S1_LSB+:CGF_M], cgf_gf_alpha(1))};
+    end
+  end
+
+  logic syn_trk;
+  logic syn_dec;
+  logic fold_q;
+  logic syn_chk_q;
+  int syn_bad_q;
+  logic [CGF_SW-1:0] ld_row[CGF_ROWS];
+  logic [CGF_SW-1:0] ld_col[CGF_COLS];
+  logic [CGF_SW-1:0] fl_row[CGF_ROWS];
+  logic [CGF_SW-1:0] fl_col[CGF_COLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syn_trk <= 1'b0;
+      syn_dec <= 1'b0;
+      fold_q <= 1'b0;
+    end else begin
+      fold_q <= fold;
+      if (syn_hand_a) begin
+        syn_trk <= 1'b1;
+        syn_dec <= 1'b0;
+      end else begin
+        if (kill) syn_trk <= 1'b0;
+        if (start_c) syn_dec <= 1'b1;
+      end
+    end
+  end
+
+  // The check reads the sums before this edge adds to them, so they are updated in the same block
+  always @(posedge clk) begin : syn_shadow
+    int bad;
+    int n;
+    int x;
+    syn_chk_q <= rst_n && syn_trk && syn_dec && fold_q;
+    if (rst_n && syn_trk && syn_dec && fold_q) begin
+      bad = 0;
+      for (int r = 0; r < CGF_ROWS; r++) if (sr[r*CGF_SW+:CGF_SW] !== (ld_row[r] ^ fl_row[r])) bad++;
+      for (int c = 0; c < CGF_COLS; c++) if (sc[c*CGF_SW+:CGF_SW] !== (ld_col[c] ^ fl_col[c])) bad++;
+      syn_bad_q <= bad;
+    end
+
+    if (syn_hand_a) begin
+      for (int r = 0; r < CGF_ROWS; r++) begin
+        ld_row[r] = (r < CGF_HAND_A_ROWS) ? syn_row[r*CGF_SW+:CGF_SW] : sr[r*CGF_SW+:CGF_SW];
+        fl_row[r] = '0;
+      end
+      for (int c = 0; c < CGF_COLS; c++) begin
+        ld_col[c] = (c < CGF_INFO_COLS) ? syn_col[c*CGF_SW+:CGF_SW] : sc[c*CGF_SW+:CGF_SW];
+        fl_col[c] = '0;
+      end
+    end else begin
+      if (syn_hand_b) begin
+        for (int r = CGF_HAND_A_ROWS; r < CGF_INFO_ROWS; r++) ld_row[r] = syn_row[r*CGF_SW+:CGF_SW];
+        for (int c = CGF_INFO_COLS; c < CGF_COLS; c++) ld_col[c] = syn_col[c*CGF_SW+:CGF_SW];
+      end
+      if (syn_hand_c) begin
+        for (int r = CGF_INFO_ROWS; r < CGF_ROWS; r++)
+        ld_row[r] = syn_prow[(r-CGF_INFO_ROWS)*CGF_SW+:CGF_SW];
+      end
+      if (cpar_valid) begin
+        for (int k = 0; k < CGF_CPAR_COLS; k++) begin
+          n = int'(cpar_group) * CGF_CPAR_COLS + k;
+          if (n < CGF_COLS)
+            ld_col[n] = {cgf_gf_mul(ld_col[n][CGF_S5_LSB+:CGF_M], CparStep[CGF_S5_LSB+:CGF_M]),
+                         cgf_gf_mul(ld_col[n][CGF_S3_LSB+:CGF_M], CparStep[CGF_S3_LSB+:CGF_M]),
+                         cgf_gf_mul(ld_col[n][CGF_S1_LSB+:CGF_M], CparStep[CGF_S1_LSB+:CGF_M])} ^
+                cpar_upd[k*CGF_SW+:CGF_SW];
+        end
+      end
+      if (flip_valid) begin
+        for (int k = 0; k < CGF_NSOLV; k++) begin
+          n = int'(flip_group) * CGF_NSOLV + k;
+          for (int w = 0; w < CGF_GRID; w += Chunk) begin
+            if (flip_map[k*CGF_GRID+w+:Chunk] != '0) begin
+              for (int b = 0; b < Chunk; b++) begin
+                x = w + b;
+                if (flip_map[k*CGF_GRID+x]) begin
+                  if (flip_col && x < CGF_ROWS && n < CGF_COLS) begin
+                    fl_col[n] = fl_col[n] ^ syn_tab[CGF_ROWS-1-x];
+                    fl_row[x] = fl_row[x] ^ syn_tab[CGF_COLS-1-n];
+                  end else if (!flip_col && n < CGF_ROWS && x < CGF_COLS) begin
+                    fl_row[n] = fl_row[n] ^ syn_tab[CGF_COLS-1-x];
+                    fl_col[x] = fl_col[x] ^ syn_tab[CGF_ROWS-1-n];
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_syn_inv :
+  assert property (syn_chk_q |-> syn_bad_q == 0);
+
 endmodule
 
 bind cgf_itr cgf_itr_chk u_itr_chk (
@@ -263,5 +403,16 @@ bind cgf_itr cgf_itr_chk u_itr_chk (
     .ev_valid(itr_ev_valid_s14),
     .res_pass(itr_res_pass),
     .res_col(itr_res_col),
-    .veto(rvt_veto)
+    .veto(rvt_veto),
+    .flip_map(itr_flip_map),
+    .flip_col(itr_flip_col),
+    .flip_group(itr_flip_group),
+    .syn_row(syn_row),
+    .syn_col(syn_col),
+    .syn_prow(syn_prow),
+    .cpar_valid(syn_cpar_valid),
+    .cpar_group(syn_cpar_group),
+    .cpar_upd(syn_cpar_upd),
+    .sr(u_state.itr_sr_q),
+    .sc(u_state.itr_sc_q)
 );

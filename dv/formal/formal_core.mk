@@ -1,7 +1,8 @@
-# SymbiYosys proofs of the scheduler with reverting and of the buffer, at the reduced size
+# SymbiYosys proofs of the scheduler with reverting, its syndrome invariant and the buffer, at the
+# reduced size
 SBY ?= sby
 FORMAL_CORE_BUILD := $(BUILD)/formal
-FORMAL_CORE_PROOFS := itr buf
+FORMAL_CORE_PROOFS := itr itrsyn buf
 
 FORMAL_TARGETS += $(addprefix formal-,$(FORMAL_CORE_PROOFS))
 .PHONY: $(addprefix formal-,$(FORMAL_CORE_PROOFS))
@@ -20,6 +21,9 @@ endef
 
 formal-itr:
 	$(call formal_core_run,itr)
+
+formal-itrsyn:
+	$(call formal_core_run,itrsyn)
 
 formal-buf:
 	$(call formal_core_run,buf)
