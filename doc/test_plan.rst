@@ -947,7 +947,7 @@ The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a
 Every proof was seen to fail once on a planted fault in a copy of the RTL below ``build/``: the second quadratic root without S1 (``locate`` and ``explain``), a length check one too generous (``control``), a clear that beats the event and ``pready`` taken from the reset output (``main``), OOF after four errored FAS and LOF one frame early (``frame``), and the mode register loading at every frame start (``mode``).
 
 The ``pulse`` task found a fault in the reset sequencer. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 left the datapath in reset in cycle 8 while ``csr_dp_hold`` was low, so the register side sampled a datapath in reset. The hold was taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changed again within three clocks opened the hold early. The hold now ends only when every stage of the chain has seen the release, and the task passes.
-The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a row syndrome clear that skips lane 3 (``formal-itrsyn``, induction fails on ``h_own``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``). The same lane-3 fault fires ``a_syn_inv`` of ``cgf_itr_chk`` in the reduced ``tb_itr`` at cycle 1,151.
+The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a row syndrome clear that skips lane 3 (``formal-itrsyn``, induction fails on ``h_own``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``). The same lane-3 fault fires ``a_syn_inv`` of ``cgf_itr_chk`` in ``tb_itr`` at cycle 1,151 of the reduced build and at cycle 3,165 of the full one. A bounded run of the ``formal-itrsyn`` harness on that fault fails ``h_own`` at step 20.
 
 Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant is proved at the reduced size only. At full size it is checked by ``a_syn_inv`` and against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
 

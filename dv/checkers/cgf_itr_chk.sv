@@ -327,16 +327,6 @@ module cgf_itr_chk (
         for (int r = CGF_INFO_ROWS; r < CGF_ROWS; r++)
         ld_row[r] = syn_prow[(r-CGF_INFO_ROWS)*CGF_SW+:CGF_SW];
       end
-      if (cpar_valid) begin
-        for (int k = 0; k < CGF_CPAR_COLS; k++) begin
-          n = int'(cpar_group) * CGF_CPAR_COLS + k;
-          if (n < CGF_COLS)
-            ld_col[n] = {cgf_gf_mul(ld_col[n][CGF_S5_LSB+:CGF_M], CparStep[CGF_S5_LSB+:CGF_M]),
-                         cgf_gf_mul(ld_col[n][CGF_S3_LSB+:CGF_M], CparStep[CGF_S3_LSB+:CGF_M]),
-                         cgf_gf_mul(ld_col[n][CGF_S1_LSB+:CGF_M], CparStep[CGF_S1_LSB+:CGF_M])} ^
-                cpar_upd[k*CGF_SW+:CGF_SW];
-        end
-      end
       if (flip_valid) begin
         for (int k = 0; k < CGF_NSOLV; k++) begin
           n = int'(flip_group) * CGF_NSOLV + k;
@@ -357,6 +347,18 @@ module cgf_itr_chk (
             end
           end
         end
+      end
+    end
+
+    // A parity update after the loads of the same edge, on the columns they leave alone
+    if (cpar_valid) begin
+      for (int k = 0; k < CGF_CPAR_COLS; k++) begin
+        n = int'(cpar_group) * CGF_CPAR_COLS + k;
+        if (n < CGF_COLS && !(n < CGF_INFO_COLS ? syn_hand_a : syn_hand_b))
+          ld_col[n] = {cgf_gf_mul(ld_col[n][CGF_S5_LSB+:CGF_M], CparStep[CGF_S5_LSB+:CGF_M]),
+                       cgf_gf_mul(ld_col[n][CGF_S3_LSB+:CGF_M], CparStep[CGF_S3_LSB+:CGF_M]),
+                       cgf_gf_mul(ld_col[n][CGF_S1_LSB+:CGF_M], CparStep[CGF_S1_LSB+:CGF_M])} ^
+              cpar_upd[k*CGF_SW+:CGF_SW];
       end
     end
   end
