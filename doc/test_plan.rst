@@ -931,7 +931,7 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - The syndrome store, accumulators and flip matrix of ``cgf_itr`` are real. Solver results are free, except that a success must name positions within the length whose syndromes add up to the word the lane was given eight cycles earlier. Undos, vetoes and ``buf_rd_start`` are free, and the handoffs and column parity updates come in the order of ``cgf_syn``. At every half-pass boundary and between blocks, the followed row and column syndromes equal their loaded values (handoffs and parity updates) plus the syndromes of every flip sent to the bitmap since handoff A. Within a half-pass the same holds once the work in flight is added, and each bitmap write holds exactly the group's flip events.
      - unbounded (k-induction, depth 2, with helper invariants)
      - smtbmc bitwuzla
-     - 144 s
+     - 145 s
      - ``formal-itrsyn``
    * - ``cgf_buf`` pacing and bitmap
      - The pacing ring returns the ``rxa_first`` pulse of any chosen cycle exactly ``CGF_D_RX`` - ``CGF_RXA_LAT`` - 12 cycles later (the 12 cycles of the read pipeline follow it), with the ring RAM replaced by a model whose read data are free except at the one tracked word. A flip bitmap gives its one-port banks at most one of a fetch, an update read and an update write in a cycle, and every update write follows its own read in the cycle before, with any request pattern.
@@ -940,7 +940,7 @@ The ``cgf_csr`` harness assumes an APB4 master (setup before access, the request
      - 3 s
      - ``formal-buf``
 
-The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. ``make formal-itrsyn`` took 144 s of CPU time and 140 s of wall time on its own. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
+The CPU times were measured task by task on a loaded 8-core machine, and the targets took 86 s (``make formal-bch``), 11 s (``make formal-csr``) and 9 s (``make formal-rxa``) of CPU time, 106 s together. The wall-clock time was about three times as long. ``make formal-itrsyn`` took 145 s of CPU time (user and system) and 142 s of wall time on its own. Each task has a wall-clock timeout of 900 seconds for ``cgf_bch`` and 600 for the others. These are loose because other builds share the machine: at a load of 40 on 8 cores the main ``cgf_csr`` task once took 319 s of wall time and 35 s of CPU time.
 
 The SVA counterparts are in ``cgf_bch_chk`` (``a_degree`` at both sizes, and ``a_located`` at the reduced size, which looks the syndrome up in a table of every pattern of weight 3 or less), ``cgf_csr_chk`` (``a_ready_cycles``, ``a_nothing_taken``, ``a_commit_source``, ``a_mode_with_commit``, ``a_bypass_write``, ``a_status_rule``, which takes the events from the design) and ``cgf_rxa_chk`` (a reference frame state fed by the aligner's hunt hit and wrong-bit count, ``a_frame_sync``, ``a_oof``, ``a_lof``, ``a_mode_at_start``, ``a_bypass_start``, ``a_bypass_held``). ``cgf_itr_chk`` carries the syndrome invariant as ``a_syn_inv`` at both sizes. It mirrors the handoff loads and parity updates, adds the syndrome of every flip that leaves for the bitmap, and compares all of SR and SC with the sums in the cycle after each fold. The ``locate`` property has no counterpart at full size, where the table would not fit, and ``tb_bch`` checks it there against the C model.
 

@@ -165,7 +165,7 @@ module fv_itr_syn (
       assume (!syn_hand_b || (seen == 2'd1 && syn_hand_slot == seen_slot));
       assume (!syn_hand_c || (seen == 2'd2 && syn_hand_slot == seen_slot));
       assume (!((syn_hand_b || syn_hand_c) && syn_hand_ok) || seen_ok);
-      assume (!syn_cpar_valid || (seen == 2'd2 && !syn_hand_a && !syn_hand_b && !syn_hand_c));
+      assume (!syn_cpar_valid || (seen == 2'd2 && !syn_hand_c));
     end
   end
 
@@ -416,7 +416,8 @@ module fv_itr_syn (
       if (pick_col == CGF_RW'(c)) begin
         if (c < CGF_INFO_COLS ? syn_hand_a : syn_hand_b) exp_col <= syn_col[c*SW+:SW];
         else if (syn_cpar_valid && syn_cpar_group == CGF_GW'(c / CGF_CPAR_COLS))
-          exp_col <= fv_shift(exp_col, CGF_PAR) ^ syn_cpar_upd[(c%CGF_CPAR_COLS)*SW+:SW];
+          exp_col <= fv_shift(syn_hand_a ? sc_pick : exp_col, CGF_PAR) ^
+              syn_cpar_upd[(c%CGF_CPAR_COLS)*SW+:SW];
         else if (syn_hand_a) exp_col <= sc_pick;
         else exp_col <= exp_col ^ flip_col;
       end
