@@ -740,7 +740,7 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
    * - slip-rs
      - A far end that runs RS from its first word drops three frames at the start of frame 2 of block 2, errors at 2.0e-3 on blocks 1 to 5 and ``fec_follow`` low. The receive MFAS jumps while the frame stays in place, the aligner leaves multiframe at the fifth mismatch and takes the received MFAS there, which gives a transmit slip. The frame rows that arrived whole in frame and in multiframe before and after the jump are RS decoded. Every word equal to the model.
      - ``test-regen``
-     - failing (known failure). 1,593 transmitted words differ from the model. Received frames 16 (frame 0 of block 2) and from 27 on are equal, frames 17 to 21 (the last good frame and the four after the jump) and 23 to 26 (the first four in multiframe after it) differ where the line errors are. The same run at 5e-4 gives 693 differing words in the same frames. The model's regenerator path on the same scenario at 5e-4 gives back every info word of those frames as the far end sent it. A likely cause, from the interface page and not checked in the RTL: the MFAS count jumps from 22 to 25 over the block start at 24, so the slot counter does not advance, and the RS records of frames 25 to 29 are written by slot and frame row over the records of frames 17 to 21 before the readout reaches them. 19 CPU s.
+     - failing (known failure). 1,593 transmitted words differ from the model. Received frames 16 (frame 0 of block 2) and from 27 on are equal, frames 17 to 21 (the last good frame and the four after the jump) and 23 to 26 (the first four in multiframe after it) differ where the line errors are. The same run at 5e-4 gives 693 differing words in the same frames. The model's regenerator path on the same scenario at 5e-4 gives back every info word of those frames as the far end sent it, so the RTL is at fault, because the interface page asks for every frame row in frame and in multiframe to be RS decoded. The cause was confirmed with a debug build that printed the aligner's frame starts and the record writes and fetches of ``cgf_buf_rs``. The aligner's MFAS count runs 16 to 21 and then takes the received 25 at the fifth mismatch, so it never passes MFAS[2:0] = 0 at 24 and slot 2 stays in use up to MFAS 31. The records of MFAS 25 to 29 are therefore written to slot 2, frame rows 4 to 23, over the still unread records of frames 17 to 21 (the first at simulation time 16,861, and their fetches from 24,377, at two time units a cycle). The readout applies the later records to the earlier rows, and the later rows find no fresh record. Advancing the slot at that reload as well (tried in a debug build only) fixes the rows before the jump, but the rows after it then take the stale mode of a slot whose word 0 was never read, and 901 words still differ. 19 CPU s.
    * - preset-rs
      - ``presetn`` alone in block 3 with a far end that runs RS from its first word (RS received from block 1, errors at 2.0e-3 on blocks 1 to 3), well after the switch of block 1 has reached ``tx_line``. Both active modes hold, the RS traffic is untouched and every word equal to the model, ``SCRATCH`` is back at 0 and ``INT_STATUS`` holds no mode event from before the register reset.
      - ``test-regen``
