@@ -593,15 +593,15 @@ average of 13 to 19. Cells include tap, tie and repair cells but no fill.
      - 2.50, 4.20
      - 14
    * - ``cgf_rs_chien`` (``make pnr-rs_chien``)
-     - 8,370
+     - 8,460
      - 0
-     - 2,528
+     - 2,552
      - 41.4%
-     - +973, 0
-     - +49.7
+     - +1,128, 0
+     - +50.7
      - 0
-     - 5.57, 9.22
-     - 22
+     - 6.12, 10.10
+     - 26
 
 The worst setup check of ``cgf_csr`` at the slow corner is the recovery check of the error
 injection mask flops (``csr_inj_mask_q``) against the register-side reset, which comes from
@@ -637,12 +637,13 @@ and its worst hold check is flop to flop in ``kes_queue``. Setup at the fast cor
 +2,283 ps and hold at the slow corner +101.5 ps. The router went from 748 violations to 66,
 18 and 0 in 9 of the 14 minutes, with a peak of 3.1 GB.
 
-The RS Chien search (``cgf_rs_chien``) needed no hold buffers either. Its worst setup path
-runs from the port ``rs_forney_entry`` into ``ch_ones`` and its worst hold check is a
-``ch_ones`` flop feeding itself. Setup at the fast corner is +1,819 ps and hold at the slow
-corner +100 ps. The router went from 2,097 violations to 324, 240, 26 and 0 in 15 of the 22
-minutes, with a peak of 3.6 GB. This layout was made before the Forney entry became the
-registered one-hot ``rs_forney_hot``, and it has not been made again since.
+The RS Chien search (``cgf_rs_chien``) needed no hold buffers either. It was laid out again
+after its Forney entry became the registered one-hot ``rs_forney_hot``, with two threads. Its
+worst setup path runs from the port ``rs_forney_hot`` into ``ch_ones`` and its worst hold
+check is a ``ch_fec`` flop feeding itself. Setup at the fast corner is +1,876 ps and hold at
+the slow corner +102.9 ps. The router went from 2,039 violations to 295, 216, 2 and 0, with a
+peak of 3.3 GB. The earlier layout, with the counter bits as the Forney entry, gave +973 ps
+and +49.7 ps.
 
 Solver lane
 ~~~~~~~~~~~

@@ -131,7 +131,7 @@ Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<un
 | `cgf_regen_link` (one `fakeregfile_128x64`) | 5,607 | +2,128 ps | +6.2 ps | 0 | `make pnr-regen_link` |
 | `cgf_pm` | 40,055 | +1,225 ps | +28.8 ps | 0 | `make pnr-pm` |
 | `cgf_rs_kes` | 6,246 | +2,032 ps | +48.7 ps | 0 | `make pnr-rs_kes` |
-| `cgf_rs_chien` | 8,370 | +973 ps | +49.7 ps | 0 | `make pnr-rs_chien` |
+| `cgf_rs_chien` | 8,460 | +1,128 ps | +50.7 ps | 0 | `make pnr-rs_chien` |
 
 ## Running
 
@@ -156,7 +156,7 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan: `cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 970,840 and `cgf_syn` to 357,181 (478,000 before the area rework), with `make synth-<unit>`. `cgf_buf` has gained logic and macros since its run before the rework, so its saving is known in generic cells only (`make area-buf`).
 - `cgf_buf` leaves 658 ps before placement (`make synth-buf`): the RS row compare of `cgf_buf_rs` ends in one inverter that drives 35 macro pins (1,078 ps unbuffered). Layout has to buffer it.
-- `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). The RS Chien search was routed before its Forney entry became a registered one-hot and has not been routed since. The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass (after global routing it had +1,913 ps setup and +11.5 ps hold). The solver lane now has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `pnr-txf`, `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass (after global routing it had +1,913 ps setup and +11.5 ps hold). The solver lane now has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `pnr-txf`, `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
 - Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`, current RTL). Only the one in `cgf_regen_link` has been through layout, where it is met. `cgf_enc` is too large to lay out here, and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
