@@ -334,11 +334,13 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - 8
      - +2,671 (6 levels)
 
-The ``cgf_regen_link`` row (``make synth-regen_link``) is from the current RTL. Its pace ring
-is one fakeregfile_128x64, and its tightest hold check at the fast corner is exactly 0 ps:
-``core_rx_valid`` goes straight from the port to ``wdata_in`` of the macro, so the 50 ps
-minimum input delay just covers the 50 ps macro hold time. This is the same path as
-``rxa_first`` into the pace ring of ``cgf_buf``, and hold repair in layout has to cover it.
+The ``cgf_regen_link`` row (``make synth-regen_link``) is from the current RTL and SDC. Its
+pace ring is one fakeregfile_128x64, and its tightest hold check at the fast corner is +1.3 ps,
+from the pack flop ``buf_pace_pack_q`` straight into ``wdata_in`` of the macro, whose hold
+time is 50 ps. ``cgf_buf`` has the same path in its own pace ring. With the earlier SDC the
+tightest check was ``core_rx_valid`` from the port into the same pin, at exactly 0 ps, and the
+250 ps minimum input delay of today's SDC has taken it out of the way. The routed
+``cgf_regen_link`` meets hold on the pack flop path with +6.2 ps (see "Layout").
 
 The ``cgf_pm`` row is from the current RTL, with the RS counting of ``cgf_pm_rs``. Its worst
 flop-to-flop path runs from ``pm_blk_valid_q`` to the interval bit count ``pm_close_bits_q``,

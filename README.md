@@ -119,7 +119,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_rs` | 391,957 | +874 ps, +1,487 ps flop to flop | `make synth-rs` |
 | `cgf_pm` | 30,892 | +1,179 ps | `make synth-pm` |
 | `cgf_csr` | 7,737 | -698 ps (reset net to a port, buffered in layout), +2,515 ps flop to flop | `make synth-csr` |
-| `cgf_regen_link` | 3,735 | +2,183 ps, hold 0 ps | `make synth-regen_link` |
+| `cgf_regen_link` | 3,735 | +2,183 ps, hold +1.3 ps | `make synth-regen_link` |
 | `cgf_term_top` with its units as black boxes | 119,054, about 10,000 of them glue | +1,417 ps, hold +45.4 ps | `make synth` |
 | `cgf_regen_top` with its units as black boxes (`cgf_regen_link` synthesized with it) | 111,850 | +1,833 ps, +2,678 ps flop to flop, hold +1.3 ps | `make synth-regen` |
 
@@ -158,6 +158,6 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_buf` leaves 658 ps before placement (`make synth-buf`): the RS row compare of `cgf_buf_rs` ends in one inverter that drives 35 macro pins (1,078 ps unbuffered). Layout has to buffer it.
 - `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass (after global routing it had +1,913 ps setup and +11.5 ps hold). The solver lane now has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `pnr-txf`, `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
-- Hold slack before placement is exactly 0 ps on the ring read address of `cgf_enc`, on `rxa_first` into the pace ring of `cgf_buf`, on `core_rx_valid` into the pace ring of `cgf_regen_link`, and -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`, current RTL). Only the one in `cgf_regen_link` has been through layout, where it is met. `cgf_enc` is too large to lay out here, and the reduced `cgf_buf` and `cgf_rvt` have not been laid out.
+- Hold slack before placement is -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`) and +1.3 ps on the pace ring write data of `cgf_buf` and `cgf_regen_link` (`make synth-buf`, `make synth-regen_link`), both from a flop straight into a macro pin. The port paths into macros that sat at 0 ps with the earlier 50 ps minimum input delay are above +29 ps with today's 250 ps. The pace ring path is met after layout in `cgf_regen_link` (+6.2 ps, `make pnr-regen_link`). `cgf_rvt` is laid out only at the reduced size.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so row pass 1 has no hidden part at that size (the full `test-itr` runs it).
