@@ -584,6 +584,16 @@ average of 13 to 19. Cells include tap, tie and repair cells but no fill.
      - 0
      - 9.83, 16.10
      - 93
+   * - ``cgf_txf`` (``make pnr-txf``)
+     - 38,901
+     - 0
+     - 12,519
+     - 43.7%
+     - +1,267, 0
+     - +19.2
+     - 0
+     - 14.0, 22.6
+     - 94
    * - ``cgf_rs_kes`` (``make pnr-rs_kes``)
      - 6,246
      - 0
@@ -632,6 +642,13 @@ check at the fast corner is flop to flop inside ``u_rs.pm_rs_fields_s``. Setup a
 corner is +1,957 ps and hold at the slow corner +61.6 ps. The router went from 5,737
 violations to 450, 98, 3, 3 and 0 in 63 of the 93 minutes, with a peak of 11.3 GB, which
 is above the 10 GB that suits the other units.
+
+In ``cgf_txf`` both the worst setup and the worst hold check are the recovery and removal
+checks of the mode flop ``mode_rs_q`` against the port ``mode_rst_n``, whose reset tree the
+layout buffers. Hold at the fast corner ends at +19.2 ps, just under the 20 ps repair margin,
+and setup at the fast corner is +1,597 ps and hold at the slow corner +52.7 ps. The router went
+from 9,442 violations to 1,155, 704, 13 and 0, with a peak of 12.6 GB, and the run took 94
+minutes with three threads on a shared machine.
 
 The RS key equation solver (``cgf_rs_kes``, one of the solvers of ``cgf_rs``) needed no hold
 buffers at all. Its worst setup path runs from the port ``rs_kes_load`` into ``kes_window``
