@@ -594,6 +594,16 @@ average of 13 to 19. Cells include tap, tie and repair cells but no fill.
      - 0
      - 14.0, 22.6
      - 94
+   * - ``cgf_rvt`` reduced (``make pnr-rvt-small``)
+     - 5,893
+     - 0
+     - 1,901
+     - 42.7%
+     - +1,819, 0
+     - +29.7
+     - 0
+     - 0.93, 1.48
+     - 15
    * - ``cgf_rs_kes`` (``make pnr-rs_kes``)
      - 6,246
      - 0
@@ -649,6 +659,13 @@ layout buffers. Hold at the fast corner ends at +19.2 ps, just under the 20 ps r
 and setup at the fast corner is +1,597 ps and hold at the slow corner +52.7 ps. The router went
 from 9,442 violations to 1,155, 704, 13 and 0, with a peak of 12.6 GB, and the run took 94
 minutes with three threads on a shared machine.
+
+The reduced ``cgf_rvt`` (``CGF_SMALL``) keeps its records in flops, because at that size
+every record array is below the 4,096 bits from which the RAM wrappers use a macro. So its
+layout says nothing about the -2.3 ps hold check on the record macro's write data at full
+size. Its worst setup path is the bounded flip map, port to port, and its worst hold check
+runs from ``rvt_rec_row_u2`` to ``rvt_undo_row``. Setup at the fast corner is +1,850 ps and
+hold at the slow corner +65.2 ps. The router went from 1,237 violations to 116, 32 and 0.
 
 The RS key equation solver (``cgf_rs_kes``, one of the solvers of ``cgf_rs``) needed no hold
 buffers at all. Its worst setup path runs from the port ``rs_kes_load`` into ``kes_window``

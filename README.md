@@ -130,6 +130,7 @@ Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<un
 | `cgf_csr` | 10,515 | +899 ps | +30.5 ps | 0 | `make pnr-csr` |
 | `cgf_regen_link` (one `fakeregfile_128x64`) | 5,607 | +2,128 ps | +6.2 ps | 0 | `make pnr-regen_link` |
 | `cgf_txf` | 38,901 | +1,267 ps | +19.2 ps | 0 | `make pnr-txf` |
+| `cgf_rvt` at the reduced size (records in flops, no macro) | 5,893 | +1,819 ps | +29.7 ps | 0 | `make pnr-rvt-small` |
 | `cgf_pm` | 40,055 | +1,225 ps | +28.8 ps | 0 | `make pnr-pm` |
 | `cgf_rs_kes` | 6,246 | +2,032 ps | +48.7 ps | 0 | `make pnr-rs_kes` |
 | `cgf_rs_chien` | 8,460 | +1,128 ps | +50.7 ps | 0 | `make pnr-rs_chien` |
@@ -159,6 +160,6 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_buf` leaves 658 ps before placement (`make synth-buf`): the RS row compare of `cgf_buf_rs` ends in one inverter that drives 35 macro pins (1,078 ps unbuffered). Layout has to buffer it.
 - `cgf_csr`, `cgf_regen_link`, `cgf_pm`, the RS key equation solver and the RS Chien search are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-rs_kes`, `make pnr-rs_chien`). The layout of one `cgf_bch` solver lane (`make pnr-bch_solver`) was stopped in detailed routing with 2,486 violations left after the second router pass (after global routing it had +1,913 ps setup and +11.5 ps hold). The solver lane now has a larger core and an even spread in `syn/config.mk` for its next run, which has not been made. `pnr-rxa`, `pnr-itr-small`, `pnr-rvt-small` and `pnr-buf-small` have not been run. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
-- Hold slack before placement is -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`) and +1.3 ps on the pace ring write data of `cgf_buf` and `cgf_regen_link` (`make synth-buf`, `make synth-regen_link`), both from a flop straight into a macro pin. The port paths into macros that sat at 0 ps with the earlier 50 ps minimum input delay are above +29 ps with today's 250 ps. The pace ring path is met after layout in `cgf_regen_link` (+6.2 ps, `make pnr-regen_link`). `cgf_rvt` is laid out only at the reduced size.
+- Hold slack before placement is -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`) and +1.3 ps on the pace ring write data of `cgf_buf` and `cgf_regen_link` (`make synth-buf`, `make synth-regen_link`), both from a flop straight into a macro pin. The port paths into macros that sat at 0 ps with the earlier 50 ps minimum input delay are above +29 ps with today's 250 ps. The pace ring path is met after layout in `cgf_regen_link` (+6.2 ps, `make pnr-regen_link`). The reduced `cgf_rvt` that is laid out keeps its records in flops, so the record macro path has not been through layout.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so row pass 1 has no hidden part at that size (the full `test-itr` runs it).
