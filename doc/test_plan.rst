@@ -990,7 +990,7 @@ Every proof was seen to fail once on a planted fault in a copy of the RTL below 
 The ``pulse`` task found a fault in the reset sequencer. After power-up with both resets low to cycle 2, ``rst_n`` low in cycles 4 and 5, high in cycle 6 and low again from cycle 7 left the datapath in reset in cycle 8 while ``csr_dp_hold`` was low, so the register side sampled a datapath in reset. The hold was taken from synchronizer stage 1 and chain stage 4 only, so a reset input that changed again within three clocks opened the hold early. The hold now ends only when every stage of the chain has seen the release, and the task passes.
 The scheduler and buffer proofs were seen to fail on faults planted in copies of the RTL: a cut that leaves the pipeline valid bits set (``formal-itr``), a row syndrome clear that skips lane 3 (``formal-itrsyn``, induction fails on ``h_own``), a bitmap read that ignores a pending write and a pacing shift by two (``formal-buf``). The same lane-3 fault fires ``a_syn_inv`` of ``cgf_itr_chk`` in ``tb_itr`` at cycle 1,151 of the reduced build and at cycle 3,165 of the full one. A bounded run of the ``formal-itrsyn`` harness on that fault fails ``h_own`` at step 20.
 
-Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. The syndrome invariant is proved at the reduced size only. At full size it is checked by ``a_syn_inv`` and against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
+Two buffer properties are not proved yet. The delay ring's bank exclusion (a read and a write never meet in one bank) and the readout never fetching a bitmap that a live decode still writes both depend on the rate of the input words over the 5,800-cycle delay and on tags read back from the RAMs, and are checked only by the SVA in ``test-buf``. An induction proof of the bank exclusion was tried, with the real ``cgf_buf_delay``, RAM models with free read data, and the info word starts and paced reads held to the gearbox envelope (239 starts in every 374-cycle period, each within J = 32 cycles of its slot, reads 5,800 cycles later). By hand the trail between write and read comes to 3,521 to 3,824 words, and 3,824 is exactly the limit of the ring, because 5,800 + 2J leaves 254 cycles, which can hold all 239 starts of a period. The base case passed, but the induction step stayed undecided after 600 s with yices and 300 s with bitwuzla, because it has to relate window counts at several phases that depend on a free phase. The proof is not in ``make formal``. The syndrome invariant is proved at the reduced size only. At full size it is checked by ``a_syn_inv`` and against the C model and the testbench reference in ``test-itr``. A record write for a column result can still land one cycle after a cut, which is harmless because column pass 1 of the next block rewrites every record before it is read, so ``formal-itr`` exempts that cycle.
 
 Coverage
 --------
