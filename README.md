@@ -98,7 +98,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
 | `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` (the current testbench on the netlist of `make synth-csr` and on a routed one) | `make gls-csr` |
 | Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the netlist of `make pnr-regen_link` (14,649 cycles, 2,239 transmit requests), and with the current testbench on the netlist of `make synth-regen_link` only | `make gls-regen_link` |
-| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 117.8 CPU minutes and 24.3 minutes wall on 6 cores (`taskset -c 2-7`), 57.1 minutes wall and 107.7 CPU minutes on 2 cores (`taskset -c 0,1`), both on the tree of 89425d3 with coverage in `make ci` and run side by side. Before coverage joined, 96.5 CPU minutes on 6 cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 110.3 CPU minutes and 29.8 minutes wall on 6 cores (`taskset -c 2-7`), 102.2 CPU minutes and 52.2 minutes wall on 2 cores (`taskset -c 0,1`), both on the tree of 4ce29e2 and run side by side on a machine with a layout run at low priority beside them | `.ci/run` |
 
 `make top-2000` was run again on the RTL of this tree before two later changes that leave its behaviour unchanged (the encoder reset taken from the run flop it duplicated, and a shared function that no module called removed), in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 80 CPU minutes in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier single run. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on all 2,000 blocks in eight parts of 250 side by side (7.8 minutes wall, 62 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
 
@@ -152,7 +152,7 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
-- `.ci/run` takes 117.8 CPU minutes, above the budget of about 100 (`make ci` with coverage, tree of 89425d3, 6 cores). It still finishes in 57.1 minutes on 2 cores. Coverage costs about 9 CPU minutes in instrumented builds and counters, and the mutant copies about 6 more, because they rebuild instrumented testbenches. About 49 of the 118 minutes are the top and regenerator simulations at about 3 CPU seconds a block, and fifteen of those runs (ten terminal, five regenerator) take 31 of them, because a commit-driven mode change holds each to at least 33 blocks (the switch lead is 32 to 62 blocks). The figures spread by about 10% from run to run, and the 8-core figure was taken on 6 cores beside the 2-core run. The test plan, section "CI time", splits the run by target.
+- `.ci/run` takes 110.3 CPU minutes on 6 cores and 102.2 on 2 cores, above the budget of about 100 (tree of 4ce29e2). It finishes in 52.2 minutes on 2 cores. The figures spread by about 10% from run to run, and the 8-core figure was taken on 6 cores beside the 2-core run. About 50 of the minutes are the top and regenerator simulations at about 3 CPU seconds a block, and fifteen of those runs take about half of that, because a commit-driven mode change holds each to at least 33 blocks (the switch lead is 32 to 62 blocks). A profile of `clean-short` puts 36% of a top run in the combinational logic of `cgf_itr` and 25 to 30% in the RS decoder, which Verilator evaluates in every cycle even in super-FEC mode, and the checkers, the model and the testbench under 3% together, so the testbench side has little left to give. The test plan, section "CI time", splits the run by target.
 - The syndrome invariant of the scheduler is proved only at the reduced size (`formal-itrsyn`, GF(2^5) and 16 by 16, by k-induction at depth 2, so for every block and every cycle rather than to a bounded depth). At full size it is checked by the SVA `a_syn_inv` of `cgf_itr_chk` and against the C model in `test-itr`. The proof takes the bitmap as `cgf_itr` sends it, before the bounds check of `cgf_rvt`, and free solver results rather than `cgf_bch`. At about 145 CPU seconds it is the slowest proof and adds to the CI time. The buffer's delay-ring bank exclusion and the readout never fetching a bitmap that a decode writes have no proof and are checked only by SVA in `test-buf`. An induction proof of the bank exclusion against the gearbox envelope was tried and stayed undecided after 10 minutes (the margin is exactly zero at J = 32, see the test plan). `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
