@@ -1400,7 +1400,7 @@ The unit and model figure is what is left of the run's total once the other targ
 
 The run of 89425d3 on 6 cores was timed recipe by recipe as well. Its 7,067 CPU seconds split as follows: the 47 terminal top runs 2,104 s (``mode-rs-sf`` 214 s and ``lead-62`` 198 s the most, and the ten tests of a commit-driven mode change 1,230 s together), the 16 regenerator runs 813 s (``rs-join``, ``rs-join-mf``, ``mode-change``, ``conv-sf-rs`` and ``conv-rs-rs`` about 125 s each), ``mutants`` 1,341 s, ``elab`` 327 s, ``lint`` 192 s, ``formal`` 67 s, the package installs 51 s, and the Verilator builds of every testbench with the unit and model runs the remaining 2,172 s. Against the run of ef8d16d the mutants cost 355 s more, because the copies now rebuild instrumented testbenches, and the top runs 193 s more (coverage counters and the two ``decode-cut`` tests). A plain and an instrumented build of the regenerator testbench took 19.1 and 21.1 CPU seconds for ``conv-sf-sf``.
 
-The run of 4ce29e2 on 6 cores took 6,618 CPU seconds and was timed recipe by recipe the same way: the 47 terminal top runs 1,975 s, the 22 regenerator runs with the model self-test 966 s, ``mutants`` 978 s, ``formal`` 230 s (``formal-itrsyn`` about 145 s of it), ``elab`` 261 s, ``lint`` 177 s, the package installs 43 s, and the Verilator builds with the unit and model runs the rest. The mutant recipe starts make in each copy, and the shell wrapper logs those inner recipes as well, so the mutant figures of this table and of the run of 89425d3 count part of the copies' builds twice. Timed as one process, ``make mutants`` took 383 to 428 CPU seconds in working trees.
+The run of 4ce29e2 on 6 cores took 6,618 CPU seconds and was timed recipe by recipe the same way: the 47 terminal top runs 1,975 s, the 22 regenerator runs with the model self-test 966 s, ``mutants`` 978 s, ``formal`` 230 s (``formal-itrsyn`` about 145 s of it), ``elab`` 261 s, ``lint`` 177 s, the package installs 43 s, and the Verilator builds with the unit and model runs the rest. The mutant recipe starts make in each copy, and the shell wrapper logs those inner recipes as well, so the mutant figures of this table and of the run of 89425d3 can count part of the copies' builds twice. Timed as one process, ``make mutants`` took 383 to 428 CPU seconds in working trees.
 
 The targets outside the two top testbenches were then cut without dropping a check. The table gives the CPU time (user plus system) of each make target before and after, each run from an empty build folder and an empty compiler cache, one target after the other in the order of the table, so that a target finds the Verilator run-time objects of the targets above it in the cache as it would in CI. The machine was shared (load about 18 on 8 cores), and under that load the figures spread by about 20%. Where no "before" run of that kind exists, the note says where the figure comes from.
 
