@@ -194,54 +194,7 @@ module fv_itr_syn (
   logic itr_blk_decoded;
   logic itr_blk_uncorr;
 
-  cgf_itr u_itr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .syn_hand_a     (syn_hand_a),
-      .syn_hand_b     (syn_hand_b),
-      .syn_hand_c     (syn_hand_c),
-      .syn_hand_slot  (syn_hand_slot),
-      .syn_hand_ok    (syn_hand_ok),
-      .syn_col        (syn_col),
-      .syn_row        (syn_row),
-      .syn_prow       (syn_prow),
-      .syn_cpar_valid (syn_cpar_valid),
-      .syn_cpar_group (syn_cpar_group),
-      .syn_cpar_upd   (syn_cpar_upd),
-      .bch_in_valid   (bch_in_valid),
-      .bch_in_syn     (bch_in_syn),
-      .bch_in_len     (bch_in_len),
-      .bch_out_valid  (bch_out_valid),
-      .bch_out_fail   (bch_out_fail),
-      .bch_out_nerr   (bch_out_nerr),
-      .bch_out_deg    (bch_out_deg),
-      .rvt_undo_valid (rvt_undo_valid),
-      .rvt_undo_row   (rvt_undo_row),
-      .rvt_veto       (rvt_veto),
-      .itr_pre_valid  (itr_pre_valid),
-      .itr_pre_pass   (itr_pre_pass),
-      .itr_pre_group  (itr_pre_group),
-      .itr_res_valid  (itr_res_valid),
-      .itr_res_col    (itr_res_col),
-      .itr_res_pass   (itr_res_pass),
-      .itr_res_group  (itr_res_group),
-      .itr_res_fail   (itr_res_fail),
-      .itr_res_nerr   (itr_res_nerr),
-      .itr_res_pos    (itr_res_pos),
-      .itr_flip_valid (itr_flip_valid),
-      .itr_flip_col   (itr_flip_col),
-      .itr_flip_first (itr_flip_first),
-      .itr_flip_group (itr_flip_group),
-      .itr_flip_slot  (itr_flip_slot),
-      .itr_flip_map   (itr_flip_map),
-      .itr_blk_start  (itr_blk_start),
-      .itr_blk_done   (itr_blk_done),
-      .itr_blk_slot   (itr_blk_slot),
-      .itr_blk_decoded(itr_blk_decoded),
-      .itr_blk_uncorr (itr_blk_uncorr),
-      .buf_rd_start   (buf_rd_start),
-      .buf_rd_slot    (buf_rd_slot)
-  );
+  cgf_itr u_itr (.*);
 
   // Solver lanes: a success names degrees within the length whose syndromes add up to the word
   // that entered the lane CGF_BCH_LAT cycles earlier. The sum is taken over the positions the
