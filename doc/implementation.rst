@@ -1248,14 +1248,13 @@ both the design and the model), ``dead-pattern``, ``lof-mid-block``, ``pm-random
 Not yet run
 -----------
 
-``cgf_csr``, ``cgf_regen_link``, ``cgf_pm``, ``cgf_rs_kes`` and ``cgf_rs_chien`` are routed
-with timing met. The solver lane has not been run again with its larger core, and
-the layout runs of ``cgf_txf``, ``cgf_rxa`` and the reduced builds of ``cgf_itr``, ``cgf_rvt``
-and ``cgf_buf`` have not been started. ``cgf_itr`` is timed in its three parts but has no flat netlist.
-Of the hold checks that sat at 0 ps or less before placement, only
-``core_rx_valid`` into the pace ring of ``cgf_regen_link`` has been through layout. The parity
-ring read address in ``cgf_enc``, ``rxa_first`` into the pace ring in ``cgf_buf`` and the
-record write data in ``cgf_rvt`` have not. ``cgf_enc`` is too large to lay out here. The
-gate-level check covers ``cgf_csr`` and ``cgf_regen_link``, and ``make gls-csr`` was run
-again after the compare moved into ``dv/syn/gls_compare.sv`` on the netlist of
-``make synth-csr`` only.
+``cgf_csr``, ``cgf_regen_link``, ``cgf_pm``, ``cgf_txf``, ``cgf_rs_kes``, ``cgf_rs_chien`` and
+the reduced ``cgf_rvt`` are routed with timing met. The solver lane has not come out of a
+layout run with its larger core, and the layout runs of ``cgf_rxa`` and the reduced builds of
+``cgf_itr`` and ``cgf_buf`` have not finished. ``cgf_itr`` is timed in its three parts but
+has no flat netlist. The record write data of ``cgf_rvt`` (-2.3 ps before placement) has not
+been through layout, because the reduced build keeps its records in flops. ``cgf_enc`` is too
+large to lay out here. The gate-level check covers ``cgf_csr`` (on the netlist of
+``make synth-csr`` and the routed one of ``make pnr-csr``) and ``cgf_regen_link``, whose
+testbench has been run on its routed netlist before the compare was changed and on the netlist
+of ``make synth-regen_link`` since.
