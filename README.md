@@ -60,7 +60,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 
 `cgf_itr`, `cgf_buf` and `cgf_rvt` also build at the reduced size (`CGF_SMALL`, GF(2^5) and a 16 by 16 array) and pass their own reduced tests (`test-itr-small`, `test-buf-small`, `test-rvt-small`, run by the unit targets above).
 
-`make formal` proves at the reduced size, with SymbiYosys, that a solver lane of `cgf_bch` locates every pattern of up to three errors exactly and never names a position beyond its length, the APB4 handshake, reset sequencing and interrupt rule of `cgf_csr`, the frame states of `cgf_rxa` at their frame counts, that `cgf_itr` with `cgf_rvt` drains every half-pass before the next and ends every block exactly `CGF_DECODE_CYCLES` after its handoff or cleanly at a cut, and the pacing delay and bitmap port schedule of `cgf_buf`. The test plan lists each proof with its depth and run time, and every property also runs as SVA in the Verilator tests.
+`make formal` proves at the reduced size, with SymbiYosys, that a solver lane of `cgf_bch` locates every pattern of up to three errors exactly and never names a position beyond its length, the APB4 handshake, reset sequencing and interrupt rule of `cgf_csr`, the frame states of `cgf_rxa` at their frame counts, that `cgf_itr` with `cgf_rvt` drains every half-pass before the next and ends every block exactly `CGF_DECODE_CYCLES` after its handoff or cleanly at a cut, that every stored row and column syndrome of `cgf_itr` equals the loaded syndrome plus the syndrome of every flip sent to the bitmap at each half-pass boundary (by induction, for every cycle), and the pacing delay and bitmap port schedule of `cgf_buf`. The test plan lists each proof with its depth and run time, and every property also runs as SVA in the Verilator tests.
 
 ## Measured results
 
@@ -93,7 +93,7 @@ Both tops share one core, `cgf_core`. In the regenerator the corrected words go 
 | Line and branch coverage of the shipped RTL, merged over the CI test runs, every exclusion with its reason | 90% of lines and of branches, per unit and for the whole design | every unit at 98.1% or above, whole design 99.9% of lines and 99.9% of branches (Verilator points on procedural blocks and branch arms, `make -j2 coverage` on this tree) | `make coverage` (in `make ci`) |
 | Cover points of the test plan | every one hit, or listed with its reason | every one hit, none listed (`C11_col153_row1` and `C12_full_group` once each, in `test-itr` and `test-rvt`) | `make coverage` |
 | Decode cut by the readout after a pause of the receive line, in row pass 1 and in a later half-pass | received words out, every word flagged, latency shorter by exactly the pause | as expected, block latency 958 cycles after a pause of one 374-cycle gearbox period | `make test-top` (`decode-cut`, `decode-cut-late`) |
-| SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, `cgf_buf` pacing and bitmaps) | every task proved | 9 tasks proved, about 100 CPU seconds | `make formal` |
+| SymbiYosys proofs at the reduced size (`cgf_bch` lane, `cgf_csr`, `cgf_rxa`, `cgf_itr` with `cgf_rvt`, the `cgf_itr` syndrome invariant, `cgf_buf` pacing and bitmaps) | every task proved | 10 tasks proved, 230 CPU seconds in the CI run of 4ce29e2 | `make formal` |
 | Generic cells of `cgf_syn` and `cgf_buf` (Yosys, no ABC) | | 475,876 to 269,135, and 675,855 to 617,526 | `make area-syn`, `make area-buf` |
 | Mutants killed (31 drawn, M14's line since removed, one-line RTL faults on copies) | all | 30 of 30 | `make mutants` |
 | `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` (the current testbench on the netlist of `make synth-csr` and on a routed one) | `make gls-csr` |
