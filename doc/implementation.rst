@@ -667,6 +667,20 @@ size. Its worst setup path is the bounded flip map, port to port, and its worst 
 runs from ``rvt_rec_row_u2`` to ``rvt_undo_row``. Setup at the fast corner is +1,850 ps and
 hold at the slow corner +65.2 ps. The router went from 1,237 violations to 116, 32 and 0.
 
+The first layout run of the reduced ``cgf_buf`` (``make pnr-buf-small``) did not get past
+the clock tree. At the reduced size the unit keeps its full-size frame side, so the block has
+72,306 cells and 83 macros, among them the 2048x39 macros of the delay ring, on a die of
+164,212 um2 at 40% utilization, nearly all of it macro area. After detailed placement, with
+ideal clocks, setup was -208 ps and hold +25 ps. After the clock tree, setup was -1,348 ps
+into the delay ring's read data flops ``buf_dly_rd_data_q`` and hold -1,508 ps on the write
+data of a delay macro (``wd_in`` of a fakeram7_2048x39), with 4,904 endpoints below the hold
+margin. TritonCTS built the macro sinks a tree of their own (2 levels) beside the register
+tree (7 levels) and inserted only 3 delay buffers to balance them, and the pattern fits a macro
+clock that arrives far later than the register clock. Hold repair was still inserting buffers
+after about an hour and the run was stopped. The next run should balance the macro clock
+against the register tree (or give the macro clock pins their real insertion delay) before
+any RTL change is made for it.
+
 The RS key equation solver (``cgf_rs_kes``, one of the solvers of ``cgf_rs``) needed no hold
 buffers at all. Its worst setup path runs from the port ``rs_kes_load`` into ``kes_window``
 and its worst hold check is flop to flop in ``kes_queue``. Setup at the fast corner is
