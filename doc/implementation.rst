@@ -734,7 +734,10 @@ worst hold path from ``sol_in_len`` into ``bch_len_s1``, both from ports. The ro
 10,676 violations after its first pass and 2,486 after the second, and the run was stopped
 in the third pass. For the next run ``syn/config.mk`` gives the lane alone a core
 utilization of 30% and a placement density of 0.4, so that its cells are spread evenly over
-a larger core.
+a larger core. The run with that setting got further: 19,775 instances after global routing
+with +1,979 ps setup and +23.5 ps hold, and 8,479 router violations after the first pass and
+1,681 after the second, against 10,676 and 2,486 before. It was still in the router's third
+pass when this tree was committed, so it has no final figure.
 
 Earlier runs
 ~~~~~~~~~~~~
