@@ -311,11 +311,11 @@ module cgf_itr_chk (
 
     if (syn_hand_a) begin
       for (int r = 0; r < CGF_ROWS; r++) begin
-        ld_row[r] = (r < CGF_HAND_A_ROWS) ? syn_row[r*CGF_SW+:CGF_SW] : sr[r*CGF_SW+:CGF_SW];
+        ld_row[r] = (r < CGF_HAND_A_ROWS) ? syn_row[r*CGF_SW+:CGF_SW] : '0;
         fl_row[r] = '0;
       end
       for (int c = 0; c < CGF_COLS; c++) begin
-        ld_col[c] = (c < CGF_INFO_COLS) ? syn_col[c*CGF_SW+:CGF_SW] : sc[c*CGF_SW+:CGF_SW];
+        ld_col[c] = (c < CGF_INFO_COLS) ? syn_col[c*CGF_SW+:CGF_SW] : '0;
         fl_col[c] = '0;
       end
     end else begin
