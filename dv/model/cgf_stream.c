@@ -508,6 +508,12 @@ static void rx_vote(cgf_rx *rx, long block) {
   rx->sched_block = block + st->vote_dist;
 }
 
+/* Whether a block start still takes the previous mode held through a reset: until the first start in
+   sync when the caller gives the sync, otherwise for block 0 only */
+static int rx_holds_prev(const cgf_rx *rx, long block, int sync) {
+  return rx->track_sync ? rx->prev_held && !sync : block == 0;
+}
+
 /* Mode and bypass are taken when a block's first line word arrives */
 static void rx_block_start(cgf_rx *rx, long block) {
   cgf_rx_block *st;
@@ -532,12 +538,8 @@ static void rx_block_start(cgf_rx *rx, long block) {
   st->bypass = rx->bypass;
   st->vote_mode = -1;
   st->vote_dist = CGF_ANN_NONE;
-  if (rx->track_sync) {
-    if (rx->start_sync) rx->prev_held = 0;
-    st->prev_mode = rx->prev_held ? rx->held_prev_mode : before;
-  } else {
-    st->prev_mode = block == 0 ? rx->held_prev_mode : before;
-  }
+  st->prev_mode = rx_holds_prev(rx, block, rx->start_sync) ? rx->held_prev_mode : before;
+  if (rx->track_sync && rx->start_sync) rx->prev_held = 0;
   rx->started = block + 1;
 }
 
@@ -627,7 +629,7 @@ void cgf_rx_start_sync(cgf_rx *rx, int sync) {
 
 /* Mode and previous mode that the next block start would give */
 void cgf_rx_next_start(const cgf_rx *rx, int sync, int *mode, int *prev_mode) {
-  int held = rx->track_sync ? rx->prev_held && !sync : rx->started == 0;
+  int held = rx_holds_prev(rx, rx->started, sync);
   *mode = rx->sched_valid && rx->sched_block == rx->started ? rx->sched_mode : rx->mode;
   *prev_mode = held ? rx->held_prev_mode : rx->mode;
 }
