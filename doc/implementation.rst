@@ -236,8 +236,8 @@ machine to ``cgf_txf`` and the tops after the encoder change, so its row stays a
 RTL of ``cgf_rvt`` has not changed since its run, and that of ``cgf_rs`` and
 ``cgf_itr`` only in comments and the layout of constant tables. ``cgf_buf`` has changed since
 its run, in the address decode of the RS record store (``cgf_buf_rs``), and ``cgf_enc`` in its
-restart, which is now a synchronous clear from the framer (45c571f). ``make synth-enc`` has
-not been run on that change.
+restart, which is now a synchronous clear from the framer (45c571f); ``make synth-enc`` was run
+again on 4784fde, after that change. ``make synth-buf`` has not been run on the current RTL.
 
 ``syn/sta.tcl`` times a netlist in three searches. The first takes the paths launched by
 flops and macros, the second the paths from the input ports, and the third the paths
@@ -279,14 +279,14 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - Flop to flop WNS (ps)
      - Tree
    * - ``cgf_enc``
-     - 443,560
+     - 441,416
      - 67,288
      - 16
-     - +1,994
-     - The row remainder ``enc_rem_s6`` to the row parity ``row_par_s7`` in ``cgf_enc_row``
-     - 21
-     - +1,994 (21 levels)
-     - b437cf9 (earlier)
+     - +1,905
+     - The port ``txf_info_start`` to the column remainder ``enc_col_q`` (hold 0.0 ps, ``txf_par_index`` into a parity ring macro address)
+     - 14
+     - +2,017 (23 levels)
+     - 4784fde
    * - ``cgf_txf``
      - 33,638
      - 5,985
@@ -2050,14 +2050,97 @@ never comes. The readout of that block then cuts the wait, and because the block
 started (``itr_blk_start`` comes only with C), the buffer sends it uncorrected and flagged, as the
 model does (``slip-short-three``).
 
+Layouts of 4784fde with the current SDC
+---------------------------------------
+
+The layouts below were run on 4784fde with the port delays taken from the unit's own clock tree,
+three side by side on an 8-core machine (``make pnr-<unit>``, ``PNR_THREADS=3``). They supersede
+the figures of the same units in the tables above, which were measured with the earlier SDC.
+Setup is the worst at the slow corner and hold the worst at the fast corner.
+
+.. list-table:: Routed with the current SDC, 4784fde
+   :header-rows: 1
+
+   * - Unit or part (command)
+     - Cells
+     - Setup WNS (ps)
+     - Hold WNS (ps)
+     - Router DRC
+   * - ``cgf_csr`` (``make pnr-csr``)
+     - 10,515
+     - +899
+     - +30.5
+     - 0
+   * - ``cgf_rs_kes`` (``make pnr-rs_kes``)
+     - 6,246
+     - +1,910
+     - +48.7
+     - 0
+   * - ``cgf_rs_chien`` (``make pnr-rs_chien``)
+     - 8,460
+     - +1,006
+     - +50.7
+     - 0
+   * - ``cgf_rvt`` reduced (``make pnr-rvt-small``)
+     - 5,893
+     - +1,819
+     - +29.7
+     - 0
+   * - ``cgf_itr`` reduced (``make pnr-itr-small``)
+     - 12,701
+     - +1,460
+     - +28.8
+     - 0
+   * - One ``cgf_bch`` solver lane (``make pnr-bch_solver``)
+     - 19,775
+     - +1,845
+     - +25.5
+     - 0
+   * - ``cgf_rxa_fas`` (``make pnr-rxa_fas``)
+     - 21,035
+     - +1,419
+     - +18.3
+     - 0
+   * - ``cgf_rxa_unpack`` (``make pnr-rxa_unpack``)
+     - 36,420
+     - +576
+     - +46.1
+     - 0
+   * - ``cgf_syn_cpar`` (``make pnr-syn_cpar``)
+     - 15,503
+     - +1,074
+     - +46.4
+     - 0
+   * - ``cgf_syn_irow`` (``make pnr-syn_irow``)
+     - 18,788
+     - +859
+     - +45.7
+     - 0
+   * - ``cgf_enc_row`` (``make pnr-enc_row``)
+     - 13,818
+     - +1,856
+     - +32.5
+     - 0
+
+The worst setup path of ``cgf_rxa_unpack`` runs from the port ``rxa_shift_s3`` into the info
+word flops ``rxa_info_data``, and that of ``cgf_syn_irow`` from the port ``syn_info_col_s1``
+into ``syn_sum_first_s2``. The hold figure of ``cgf_rxa_fas`` (+18.3 ps, window flop to window
+flop) is under the 20 ps repair margin and above the 0 ps target.
+
+Three runs of the same session did not finish. ``make pnr-syn_par`` (43,165 cells) stopped in
+the router at its 14 GB limit (13.6 GB peak). ``make pnr-txf`` was killed by the machine's
+out-of-memory killer in the router's first pass (12.2 GB, beside two other layouts), so its row
+above, with the earlier SDC, stands. ``make pnr-buf-small`` stopped in detailed placement
+(DPL-0036, cells it could not legalize) after 52 minutes. ``make pnr-regen_link`` and
+``make pnr-pm`` were not run again. ``make pnr`` leaves out ``pnr-syn_par`` and
+``pnr-buf-small``.
+
 Not yet run
 -----------
 
-``cgf_csr``, ``cgf_regen_link``, ``cgf_pm``, ``cgf_txf``, ``cgf_rs_kes``, ``cgf_rs_chien``, the
-solver lane and the reduced ``cgf_rvt`` and ``cgf_itr`` are routed with timing met, all with the
-earlier SDC, and ``cgf_rxa_mode`` with the current one. The reduced ``cgf_buf`` and the parts of
-``cgf_rxa``, ``cgf_syn`` and ``cgf_enc`` listed in "Units in parts" have no routed result with
-the current SDC. ``cgf_itr`` is timed in its three parts but has no flat netlist. The record
+``cgf_regen_link``, ``cgf_pm`` and ``cgf_txf`` are routed with timing met with the earlier SDC
+only. ``cgf_syn_par`` and the reduced ``cgf_buf`` have no routed result (see "Layouts of 4784fde
+with the current SDC"). ``cgf_itr`` is timed in its three parts but has no flat netlist. The record
 write data of ``cgf_rvt`` (-2.3 ps before placement) has not been through layout, because the
 reduced build keeps its records in flops. The gate-level checks (``make gls-csr``,
 ``make gls-regen_link``, ``make gls-reset-<run>`` and ``make gls-top``) cover the units listed in

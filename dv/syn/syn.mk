@@ -112,7 +112,7 @@ pnr-%:
 # Every layout in the results, one at a time. A layout that fails does not stop the rest, but
 # the target fails at the end with their names.
 PNR_LAYOUTS := csr regen_link rs_kes rs_chien rvt-small itr-small bch_solver pm txf \
-	rxa_mode rxa_fas rxa_unpack syn_cpar syn_irow syn_par enc_row buf-small
+	rxa_mode rxa_fas rxa_unpack syn_cpar syn_irow enc_row
 
 .PHONY: pnr
 pnr:

@@ -39,6 +39,17 @@ Regenerator build (cgf_regen_top): the same core, with the readout sent on to th
 
 Both tops share one core, `cgf_core`. In the regenerator the corrected words go straight to the transmit framer, whose timing is slaved to the receive side, so transmit line word k leaves exactly D_REGEN = 5,826 cycles after receive line word k arrived. The specification is `doc/spec.rst`, the ports, registers and unit streams are in `doc/interface.rst`, the reference model is described in `doc/model.rst`, the review findings in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the synthesis flow in `doc/implementation.rst`. Software sees the registers through `sw/cgf_regs.h`.
 
+## Release 1.0
+
+Release 1.0 is the terminal build `cgf_term_top` and the regenerator build `cgf_regen_top` with every unit below, the C reference model over DPI, the unit and top testbenches, the coverage, formal and mutant checks of `make ci`, and the synthesis, layout and gate-level targets outside CI. Its measured results, each on the tree named in the tables below:
+
+- `.ci/run` on a clean clone of 4784fde: lint, 17 test targets (48 terminal and 24 regenerator top tests among them) pass, coverage 1,684 of 1,686 lines and 1,049 of 1,050 branches with every cover point hit, 8 formal targets proved, 30 of 30 mutants killed, in 11.4 minutes wall and 71.2 CPU minutes on 8 cores with one layout run beside it (`.ci/run`).
+- Decoding at the threshold BER over 2,000 blocks, every word equal to the model (`make top-2000`, `make top-2000-above`).
+- Every unit timed at 320 MHz on ASAP7 before placement (`make synth-<unit>`); 15 units, parts and reduced units routed with setup and hold met at both corners and no router DRC violation (`make pnr-<unit>`).
+- Netlists from X leave reset with their control outputs known, and netlists in place of the RTL pass a top test, for the units listed in the table (`make gls-reset-<run>`, `make gls-top`, `make gls-regen`, `make gls-csr`, `make gls-regen_link`).
+
+Its known issues are listed under "Known issues" below. None is known data corruption or a hang inside the operating envelope of the specification. The nearest is outside it: the RS parity of a frame row that a reset or a frame slip cuts short is not sent, because the row itself is cut short. The open items are layouts (`cgf_syn_par` and the reduced `cgf_buf` not routed; `cgf_regen_link`, `cgf_txf` and `cgf_pm` routed only with the earlier SDC; the large units only in parts), synthesis of `cgf_buf` not repeated on its current RTL, and gate-level runs of the units whose netlists do not fit the simulators here.
+
 ## What works
 
 | Unit | Function | Own test |
@@ -113,7 +124,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 
 | Unit | Cells | Worst setup slack | Tree | Synthesis target |
 |---|---|---|---|---|
-| `cgf_enc` | 443,560 | +1,994 ps, hold +29.8 ps | b437cf9, before the synchronous clear of the encoder | `make synth-enc` |
+| `cgf_enc` | 441,416 | +1,905 ps (`txf_info_start` to the column remainder `enc_col_q`), +2,017 ps flop to flop, hold 0.0 ps (`txf_par_index` into a parity ring macro address) | 4784fde | `make synth-enc` |
 | `cgf_txf` | 33,638 | +1,326 ps (`s_axis_tvalid` to `s_axis_tready`), +2,196 ps flop to flop, hold +30.8 ps | 85e9515 | `make synth-txf` |
 | `cgf_rxa` | 54,643 | +1,843 ps, +1,904 ps flop to flop | af7a27c | `make synth-rxa` |
 | `cgf_syn` | 357,802 | +1,983 ps, +2,135 ps flop to flop | d90c718 | `make synth-syn` |
@@ -130,24 +141,29 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_term_top` with its units as black boxes | 119,055, about 10,000 of them glue | +1,417 ps, hold +45.4 ps | 85e9515 | `make synth` |
 | `cgf_regen_top` with its units as black boxes (`cgf_regen_link` synthesized with it) | 111,851 | +1,833 ps, +2,678 ps flop to flop, hold +1.3 ps | 85e9515 | `make synth-regen` |
 
-The RTL of `cgf_rvt` has not changed since its row, and that of `cgf_rs` and the `cgf_itr` parts only in comments and the layout of include files. `cgf_enc` and `cgf_buf` have changed since theirs and have not been synthesized again.
+The RTL of `cgf_rvt` has not changed since its row, and that of `cgf_rs` and the `cgf_itr` parts only in comments and the layout of include files. `cgf_buf` has changed since its row (the record address decode of `cgf_buf_rs`) and has not been synthesized again.
 
 Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<unit>`). The target for every unit is setup and hold slack of at least 0 ps at the slow and the fast corner, with every net routed and no router DRC violation. `syn/config.mk` repairs hold to a 20 ps margin, because the extracted routes move hold by up to about 14 ps against the estimates the repair works on.
 
 | Unit | Cells | Setup WNS, slow corner | Hold WNS, fast corner | Router DRC | Command |
 |---|---|---|---|---|---|
 | `cgf_csr` | 10,515 | +899 ps | +30.5 ps | 0 | `make pnr-csr` |
-| `cgf_regen_link` (one `fakeregfile_128x64`) | 5,607 | +2,128 ps | +6.2 ps | 0 | `make pnr-regen_link` |
-| `cgf_txf` | 38,901 | +1,267 ps | +19.2 ps | 0 | `make pnr-txf` |
+| `cgf_rs_kes` | 6,246 | +1,910 ps | +48.7 ps | 0 | `make pnr-rs_kes` |
+| `cgf_rs_chien` | 8,460 | +1,006 ps | +50.7 ps | 0 | `make pnr-rs_chien` |
 | `cgf_rvt` at the reduced size (records in flops, no macro) | 5,893 | +1,819 ps | +29.7 ps | 0 | `make pnr-rvt-small` |
-| `cgf_pm` | 40,055 | +1,225 ps | +28.8 ps | 0 | `make pnr-pm` |
-| `cgf_rs_kes` | 6,246 | +2,032 ps | +48.7 ps | 0 | `make pnr-rs_kes` |
-| `cgf_rs_chien` | 8,460 | +1,128 ps | +50.7 ps | 0 | `make pnr-rs_chien` |
-| `cgf_itr` at the reduced size | 12,701 | +1,634 ps | +28.8 ps | 0 | `make pnr-itr-small` |
-| One `cgf_bch` solver lane (`cgf_bch_solver`) | 19,775 | +1,980 ps | +25.5 ps | 0 | `make pnr-bch_solver` |
-| `cgf_rxa_mode` (part of `cgf_rxa`, port delays from its own clock tree) | 1,188 | +1,362 ps | +36.2 ps | 0 | `make pnr-rxa_mode` |
+| `cgf_itr` at the reduced size | 12,701 | +1,460 ps | +28.8 ps | 0 | `make pnr-itr-small` |
+| One `cgf_bch` solver lane (`cgf_bch_solver`) | 19,775 | +1,845 ps | +25.5 ps | 0 | `make pnr-bch_solver` |
+| `cgf_rxa_fas` (part of `cgf_rxa`) | 21,035 | +1,419 ps | +18.3 ps | 0 | `make pnr-rxa_fas` |
+| `cgf_rxa_unpack` (part of `cgf_rxa`, with the descrambler) | 36,420 | +576 ps | +46.1 ps | 0 | `make pnr-rxa_unpack` |
+| `cgf_rxa_mode` (part of `cgf_rxa`) | 1,188 | +1,362 ps | +36.2 ps | 0 | `make pnr-rxa_mode` |
+| `cgf_syn_cpar` (part of `cgf_syn`) | 15,503 | +1,074 ps | +46.4 ps | 0 | `make pnr-syn_cpar` |
+| `cgf_syn_irow` (part of `cgf_syn`) | 18,788 | +859 ps | +45.7 ps | 0 | `make pnr-syn_irow` |
+| `cgf_enc_row` (part of `cgf_enc`) | 13,818 | +1,856 ps | +32.5 ps | 0 | `make pnr-enc_row` |
+| `cgf_regen_link` (one `fakeregfile_128x64`), earlier SDC | 5,607 | +2,128 ps | +6.2 ps | 0 | `make pnr-regen_link` |
+| `cgf_txf`, earlier SDC | 38,901 | +1,267 ps | +19.2 ps | 0 | `make pnr-txf` |
+| `cgf_pm`, earlier SDC | 40,055 | +1,225 ps | +28.8 ps | 0 | `make pnr-pm` |
 
-`syn/cgf.sdc` takes the port delays from the clock at one of the unit's own flops, because the flops of a neighbouring unit hang on the same balanced tree. Every row above `cgf_rxa_mode` was laid out with the earlier SDC (250 ps minimum input delay from the ideal edge) and has not been run again with the current one. `make pnr` runs, one after the other, `pnr-csr`, `pnr-regen_link`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-rvt-small`, `pnr-itr-small`, `pnr-bch_solver`, `pnr-pm` and `pnr-txf`, then the parts `pnr-rxa_mode`, `pnr-rxa_fas`, `pnr-rxa_unpack`, `pnr-syn_cpar`, `pnr-syn_irow`, `pnr-syn_par` and `pnr-enc_row` (1,067 to 43,165 cells after synthesis), and the reduced `pnr-buf-small`, and fails at the end if any of them failed. It does not lay out `cgf_syn_rows` (172,467 cells), `cgf_syn_col` (114,889), `cgf_enc_col` (374,828), the own logic of `cgf_syn` and `cgf_enc` (not modules of their own), or the full-size `cgf_buf`, `cgf_itr`, `cgf_rvt`, `cgf_bch` and `cgf_rs`, because each is far above the roughly 45,000 cells that the router gets through in 14 GB.
+`syn/cgf.sdc` takes the port delays from the clock at one of the unit's own flops, because the flops of a neighbouring unit hang on the same balanced tree. The rows down to `cgf_enc_row` were laid out with it on 4784fde (`cgf_rxa_mode` on 680fbfc, same SDC). The last three rows were laid out with the earlier SDC (250 ps minimum input delay from the ideal edge): a run of `make pnr-txf` with the current SDC on 4784fde was killed by the machine's out-of-memory killer in the router (12.2 GB, beside two other layouts), a run of `make pnr-regen_link` was stopped in the router in an earlier run (+1,927 ps setup and +20.0 ps hold after global routing), and `make pnr-pm` has not been run again. `make pnr` runs, one after the other, `pnr-csr`, `pnr-regen_link`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-rvt-small`, `pnr-itr-small`, `pnr-bch_solver`, `pnr-pm` and `pnr-txf`, then the parts `pnr-rxa_mode`, `pnr-rxa_fas`, `pnr-rxa_unpack`, `pnr-syn_cpar`, `pnr-syn_irow` and `pnr-enc_row` (1,188 to 36,420 cells), and fails at the end if any of them failed. It does not lay out `cgf_syn_par` (43,165 cells: `make pnr-syn_par` stopped in the router at the 14 GB limit, 13.6 GB peak, on 4784fde), the reduced `cgf_buf` (`make pnr-buf-small` misses after its runs, see the known issues), `cgf_syn_rows` (172,467 cells), `cgf_syn_col` (114,889), `cgf_enc_col` (374,828), the own logic of `cgf_syn` and `cgf_enc` (not modules of their own), or the full-size `cgf_buf`, `cgf_itr`, `cgf_rvt`, `cgf_bch` and `cgf_rs`, because each is above the roughly 45,000 cells that the router gets through in 14 GB.
 
 ## Running
 
@@ -170,8 +186,8 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan: `cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 976,850 and `cgf_syn` to 357,802 (478,000 before the area rework), with `make synth-<unit>`. `cgf_buf` has gained logic and macros since its run before the rework, so its saving is known in generic cells only (`make area-buf`).
-- The record read port of `cgf_buf_rs` has not been through layout since it was moved onto flops. In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` gives +970 ps worst setup before placement, now on the record write side (it was +709 ps on the read enable path). On the same netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, so the record read port on flops and the new port delays have not been through layout.
-- `cgf_csr`, `cgf_regen_link`, `cgf_pm`, `cgf_txf`, the RS key equation solver, the RS Chien search, the reduced `cgf_rvt` and `cgf_itr` and one `cgf_bch` solver lane are routed with timing met (`make pnr-csr`, `make pnr-regen_link`, `make pnr-pm`, `make pnr-txf`, `make pnr-rs_kes`, `make pnr-rs_chien`, `make pnr-rvt-small`, `make pnr-itr-small`, `make pnr-bch_solver`). The solver lane needed its own larger core (30% utilization, placement density 0.4) to get through the router. `make pnr-buf-small` (72,306 cells and 83 macros, because the reduced build keeps its full-size delay ring) misses after two runs, both stopped at the resizer's buffer limit in hold repair after the clock tree. In the second, with the macro clock pins clustered in pairs (`syn/config.mk`), setup came to +1.6 ps after repair and hold stopped at -952 ps after 25,986 buffers, on the port `rs_rec_ent_value[534]` into the write data of a record macro (-1,363 ps before repair, from the port `rs_rec_corr_cws[4]` into `u_rs.buf_rs_add_corr_q[4]`). Most of the hold work was the 3,923 endpoints behind input ports, because the block's own clock tree (about 1.0 ns at the fast corner) was far above the 200 ps that the earlier SDC took for the launching tree. `syn/cgf.sdc` now measures the port delays from the clock at one of the unit's own flops, but `make pnr-buf-small` has not got past placement with it (best figures still -952 ps hold and +1.6 ps setup, from the tree before b209dc8). `make pnr-rxa` (56,868 cells) ran out of its 14 GB in the router twice, so `cgf_rxa` is laid out in parts. `cgf_rxa_mode` meets timing (`make pnr-rxa_mode`, 680fbfc). `cgf_rxa_unpack` (35,431 cells, with the descrambler) and `cgf_syn_par` (43,165) have not been laid out, and `cgf_syn_rows` (172,467), `cgf_syn_col` (114,889) and `cgf_enc_col` (374,828) do not fit. `make pnr-rxa_fas`, `pnr-syn_cpar`, `pnr-syn_irow` and `pnr-enc_row` were each stopped in the first pass of the router, with setup and hold met after global routing, the worst over both corners: `cgf_rxa_fas` 21,035 instances, +1,409 ps and +22.0 ps, `cgf_syn_cpar` 15,503, +1,063 ps and +47.6 ps (680fbfc and d49fb37), `cgf_syn_irow` 18,788, +876 ps and +46.2 ps, and `cgf_enc_row` 13,818, +1,852 ps and +33.5 ps (d49fb37). A run of `make pnr-regen_link` with the current SDC was stopped in the router with the same hold buffers as before (+1,927 ps setup and +20.0 ps hold after global routing). The routed units of this list were laid out with the earlier SDC and were not run again with the current one. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- The record read port of `cgf_buf_rs` has not been through layout since it was moved onto flops. In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` gives +970 ps worst setup before placement, now on the record write side (it was +709 ps on the read enable path). On the same netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, and a fourth (4784fde) stopped in detailed placement (DPL-0036, cells it could not legalize, after 52 minutes). The record read port on flops and the new port delays have therefore not been through layout, and `make pnr` leaves `pnr-buf-small` out.
+- `make pnr-buf-small` (72,306 cells and 83 macros, because the reduced build keeps its full-size delay ring) misses. In its second run, with the macro clock pins clustered in pairs (`syn/config.mk`) and the earlier SDC, setup came to +1.6 ps after repair and hold stopped at -952 ps after 25,986 buffers, on the port `rs_rec_ent_value[534]` into the write data of a record macro, because the block's own clock tree (about 1.0 ns at the fast corner) was far above the 200 ps that the earlier SDC took for the launching tree. `syn/cgf.sdc` now measures the port delays from the clock at one of the unit's own flops; the two runs with it did not get past placement (above). `make pnr-rxa` (56,868 cells) ran out of its 14 GB in the router twice, so `cgf_rxa` is laid out in parts, all three routed with timing met. `make pnr-syn_par` (43,165 cells) stopped in the router at the 14 GB limit (13.6 GB peak, 4784fde), so the parity stream of `cgf_syn` has no layout. `cgf_syn_rows` (172,467), `cgf_syn_col` (114,889) and `cgf_enc_col` (374,828) do not fit. `cgf_regen_link`, `cgf_txf` and `cgf_pm` are routed with the earlier SDC only (see the layout table). The solver lane needed its own larger core (30% utilization, placement density 0.4) to get through the router. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
 - Hold slack before placement is -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`) and of `cgf_buf_rs` (`make synth-buf`), and +1.3 ps on the pace ring write data of `cgf_buf` and `cgf_regen_link` (`make synth-buf`, `make synth-regen_link`), both from a flop straight into a macro pin. With the current SDC the minimum input delay before placement is 50 ps from the ideal edge, so port paths into macros are back at about 0 ps before placement (`txf_par_index` into the parity ring read address of `cgf_enc`, +0.0 ps), and the hold repair after the clock tree has to cover them. The pace ring path is met after layout in `cgf_regen_link` (+6.2 ps, `make pnr-regen_link`). The reduced `cgf_rvt` that is laid out keeps its records in flops, so the record macro path has not been through layout.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
@@ -179,4 +195,4 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_enc` has not been synthesized since its restart became a synchronous clear from the framer, so its row (b437cf9) is from the encoder with the framer-driven reset. The `cgf_buf` row (ceea4bf) is from before the change to the RS record address decode.
 - The reset check from X (`make gls-reset-<run>`) has passed only on `cgf_csr`, `cgf_pm`, `cgf_rxa`, `cgf_bch`, `cgf_txf` and `cgf_regen_link`. Icarus did not compile `cgf_syn` (62,744 port bits) or the terminal top (215,632 port bits) in two attempts each. The regenerator top, `cgf_rs`, `cgf_rvt`, `cgf_buf` and the parts of `cgf_itr` have not been run. `cgf_enc` and `cgf_itr_flip` have data outputs only. The inputs are held at 0, so an unknown that reaches a control output only with traffic is not found.
 - The gate-level top tests (`make gls-top`) cover `cgf_csr`, `cgf_pm`, `cgf_rxa` and `cgf_regen_link` only. The Verilator builds of `cgf_syn` (357,802 cells) and `cgf_bch` (327,695) were stopped when the shared machine ran short of memory, twice for `cgf_syn` and once for `cgf_bch`, and the other units have no netlist of the current RTL. The builds use flop models of our own (`dv/syn/gls_top_cells.v`), because Verilator 5.052 runs the platform's flop tables differently from Icarus, so a netlist with another flop type does not build. Verilator is 2-state, so these runs start from random values rather than X.
-- `make pnr` does not pass: the reduced `cgf_buf` and the parts `cgf_rxa_fas`, `cgf_rxa_unpack`, `cgf_syn_cpar`, `cgf_syn_irow`, `cgf_syn_par` and `cgf_enc_row` have no routed result with the current SDC, and most routed units have not been laid out again with it. The layout runs of this tree shared an 8-core machine with other builds at a load of 10 to 28.
+- `make pnr` as a whole has not been run in one go: its layouts were run one by one, three side by side, on 4784fde, and `pnr-regen_link`, `pnr-pm` and `pnr-txf` have no routed result with the current SDC (above).
