@@ -1093,10 +1093,11 @@ and 0, with a peak of 1.6 GB.
 over the two corners with wires estimated from placement, and it needed no hold buffer.
 After global routing, which took 31 minutes on about half a core, it had +1,063 ps setup and
 +47.6 ps hold, again without repair. The run was stopped in the router.
-``cgf_rxa_unpack`` and ``cgf_syn_par`` have not been laid out yet. ``cgf_rxa_fas``,
-``cgf_syn_irow`` and ``cgf_enc_row`` were run on d49fb37, and ``cgf_syn_cpar`` once more, side by
-side with two threads each on a shared machine, and each was stopped in the first pass of the
-router. After global routing every one met setup and hold with wires estimated from the global
+``cgf_rxa_fas``, ``cgf_syn_irow`` and ``cgf_enc_row`` were run on d49fb37, and ``cgf_syn_cpar``
+once more, side by side with two threads each on a shared machine, and each was stopped in the
+first pass of the router. Their routed figures, and those of ``cgf_rxa_unpack``, come from the
+later runs in "Layouts of 4784fde with the current SDC", where ``cgf_syn_par`` is also
+described. After global routing every one met setup and hold with wires estimated from the global
 routes, the worst over both corners.
 
 .. list-table:: Parts stopped in the router, after global routing
@@ -2055,7 +2056,8 @@ Layouts of 4784fde with the current SDC
 
 The layouts below were run on 4784fde with the port delays taken from the unit's own clock tree,
 three side by side on an 8-core machine (``make pnr-<unit>``, ``PNR_THREADS=3``). They supersede
-the figures of the same units in the tables above, which were measured with the earlier SDC.
+the figures of the same units in the tables above (routed with the earlier SDC, or for the
+parts, stopped after global routing).
 Setup is the worst at the slow corner and hold the worst at the fast corner.
 
 .. list-table:: Routed with the current SDC, 4784fde

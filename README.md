@@ -187,12 +187,12 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the 625 ps budget at the module pins. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan: `cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 976,850 and `cgf_syn` to 357,802 (478,000 before the area rework), with `make synth-<unit>`. `cgf_buf` has gained logic and macros since its run before the rework, so its saving is known in generic cells only (`make area-buf`).
 - The record read port of `cgf_buf_rs` has not been through layout since it was moved onto flops. In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` gives +970 ps worst setup before placement, now on the record write side (it was +709 ps on the read enable path). On the same netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, and a fourth (4784fde) stopped in detailed placement (DPL-0036, cells it could not legalize, after 52 minutes). The record read port on flops and the new port delays have therefore not been through layout, and `make pnr` leaves `pnr-buf-small` out.
-- `make pnr-buf-small` (72,306 cells and 83 macros, because the reduced build keeps its full-size delay ring) misses. In its second run, with the macro clock pins clustered in pairs (`syn/config.mk`) and the earlier SDC, setup came to +1.6 ps after repair and hold stopped at -952 ps after 25,986 buffers, on the port `rs_rec_ent_value[534]` into the write data of a record macro, because the block's own clock tree (about 1.0 ns at the fast corner) was far above the 200 ps that the earlier SDC took for the launching tree. `syn/cgf.sdc` now measures the port delays from the clock at one of the unit's own flops; the two runs with it did not get past placement (above). `make pnr-rxa` (56,868 cells) ran out of its 14 GB in the router twice, so `cgf_rxa` is laid out in parts, all three routed with timing met. `make pnr-syn_par` (43,165 cells) stopped in the router at the 14 GB limit (13.6 GB peak, 4784fde), so the parity stream of `cgf_syn` has no layout. `cgf_syn_rows` (172,467), `cgf_syn_col` (114,889) and `cgf_enc_col` (374,828) do not fit. `cgf_regen_link`, `cgf_txf` and `cgf_pm` are routed with the earlier SDC only (see the layout table). The solver lane needed its own larger core (30% utilization, placement density 0.4) to get through the router. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
+- `make pnr-buf-small` (72,306 cells and 83 macros, because the reduced build keeps its full-size delay ring) misses. In its second run, with the macro clock pins clustered in pairs (`syn/config.mk`) and the earlier SDC, setup came to +1.6 ps after repair and hold stopped at -952 ps after 25,986 buffers, on the port `rs_rec_ent_value[534]` into the write data of a record macro, because the block's own clock tree (about 1.0 ns at the fast corner) was far above the 200 ps that the earlier SDC took for the launching tree. `syn/cgf.sdc` now measures the port delays from the clock at one of the unit's own flops; the two runs with it did not get past placement (above). `make pnr-rxa` (56,868 cells) ran out of its 14 GB in the router twice, so `cgf_rxa` is laid out in parts, all three routed with timing met. `make pnr-syn_par` (43,165 cells) stopped in the router at the 14 GB limit (13.6 GB peak, 4784fde), so the parity stream of `cgf_syn` has no layout. `cgf_syn_rows` (172,467), `cgf_syn_col` (114,889) and `cgf_enc_col` (374,828) do not fit. `cgf_regen_link`, `cgf_txf` and `cgf_pm` are routed with the earlier SDC only (see the layout table). The `cgf_bch` solver lane needed its own larger core (30% utilization, placement density 0.4) to get through the router. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 14 ps off the repaired hold of the pace ring write data, which leaves +6.2 ps. A unit whose routes move hold further can still miss it.
 - Hold slack before placement is -2.3 ps on the record write data of `cgf_rvt` (`make synth-rvt`) and of `cgf_buf_rs` (`make synth-buf`), and +1.3 ps on the pace ring write data of `cgf_buf` and `cgf_regen_link` (`make synth-buf`, `make synth-regen_link`), both from a flop straight into a macro pin. With the current SDC the minimum input delay before placement is 50 ps from the ideal edge, so port paths into macros are back at about 0 ps before placement (`txf_par_index` into the parity ring read address of `cgf_enc`, +0.0 ps), and the hold repair after the clock tree has to cover them. The pace ring path is met after layout in `cgf_regen_link` (+6.2 ps, `make pnr-regen_link`). The reduced `cgf_rvt` that is laid out keeps its records in flops, so the record macro path has not been through layout.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so row pass 1 has no hidden part at that size (the full `test-itr` runs it).
-- `cgf_enc` has not been synthesized since its restart became a synchronous clear from the framer, so its row (b437cf9) is from the encoder with the framer-driven reset. The `cgf_buf` row (ceea4bf) is from before the change to the RS record address decode.
+- The `cgf_buf` synthesis row (ceea4bf) is from before the change to the RS record address decode.
 - The reset check from X (`make gls-reset-<run>`) has passed only on `cgf_csr`, `cgf_pm`, `cgf_rxa`, `cgf_bch`, `cgf_txf` and `cgf_regen_link`. Icarus did not compile `cgf_syn` (62,744 port bits) or the terminal top (215,632 port bits) in two attempts each. The regenerator top, `cgf_rs`, `cgf_rvt`, `cgf_buf` and the parts of `cgf_itr` have not been run. `cgf_enc` and `cgf_itr_flip` have data outputs only. The inputs are held at 0, so an unknown that reaches a control output only with traffic is not found.
 - The gate-level top tests (`make gls-top`) cover `cgf_csr`, `cgf_pm`, `cgf_rxa` and `cgf_regen_link` only. The Verilator builds of `cgf_syn` (357,802 cells) and `cgf_bch` (327,695) were stopped when the shared machine ran short of memory, twice for `cgf_syn` and once for `cgf_bch`, and the other units have no netlist of the current RTL. The builds use flop models of our own (`dv/syn/gls_top_cells.v`), because Verilator 5.052 runs the platform's flop tables differently from Icarus, so a netlist with another flop type does not build. Verilator is 2-state, so these runs start from random values rather than X.
 - `make pnr` as a whole has not been run in one go: its layouts were run one by one, three side by side, on 4784fde, and `pnr-regen_link`, `pnr-pm` and `pnr-txf` have no routed result with the current SDC (above).
