@@ -7,7 +7,8 @@ BUF_VFLAGS = --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint 
 	--x-assign unique --x-initial unique --top-module tb_buf -MAKEFLAGS OPT_FAST=-O1
 
 # Seed, gearbox placement and scenario of each run
-BUF_RUNS := 1:spread: 2:bunched: 3:random: 4:spread:+reset 5:bunched:+resync 8:spread:+jump 9:random:+noslot
+BUF_RUNS := 1:spread: 2:bunched: 3:random: 4:spread:+reset 5:bunched:+resync 8:spread:+jump 9:random:+noslot \
+	10:spread:+pair=bypass 11:bunched:+pair=to-sfec 12:random:+pair=to-rs
 BUF_SMALL_RUNS := 6:random:+resync 7:spread:+reset
 
 TEST_TARGETS += test-buf

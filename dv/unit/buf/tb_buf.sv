@@ -4,6 +4,7 @@ module tb_buf;
   `include "cgf_frame.vh"
   `include "cgf_code.vh"
   `include "cgf_sched.vh"
+  `include "cgf_rs.vh"
 
   localparam int Delay = CGF_D_RX - CGF_RXA_LAT;
   localparam int InfoWords = CGF_BLK_INFO_WORDS;
@@ -19,6 +20,9 @@ module tb_buf;
   localparam int OwnParWords = (CGF_BLK_FROWS - CGF_PAR_LAG) * CGF_FEC_LANES / CGF_WLANES;
   localparam int ColParWord = CGF_PAR_WORD_HAND_B;
   localparam int CountCompares = CGF_NTILE * CGF_PAR;
+  localparam int RecLatency = 85;
+  localparam int Ways = CGF_RS_WAYS;
+  localparam int Entries = CGF_RS_T;
 
   // Flips forced into row 0 and the last info row stay inside the info columns
   localparam int RowZeroSpan = (CGF_INFO_COLS - CGF_VZ > CGF_WORD) ? CGF_WORD - 1 :
@@ -56,6 +60,22 @@ module tb_buf;
   logic [1:0] rxa_info_slot = '0;
   logic rxa_info_sof = 1'b0;
   logic rxa_info_sync = 1'b0;
+  logic rxa_info_rs = 1'b0;
+  logic rxa_info_prev_rs = 1'b0;
+  logic rxa_info_bypass = 1'b0;
+  logic rs_rec_valid = 1'b0;
+  logic [1:0] rs_rec_slot = '0;
+  logic [4:0] rs_rec_frow = '0;
+  logic rs_rec_dec = 1'b0;
+  logic [Ways-1:0] rs_rec_uncorr = '0;
+  logic [Ways*Entries-1:0] rs_rec_ent_valid = '0;
+  logic [8*Ways*Entries-1:0] rs_rec_ent_lane = '0;
+  logic [8*Ways*Entries-1:0] rs_rec_ent_value = '0;
+  logic [7:0] rs_rec_symbols = '0;
+  logic [CGF_RS_RCW-1:0] rs_rec_corr_cws = '0;
+  logic [CGF_RS_RCW-1:0] rs_rec_uncorr_cws = '0;
+  logic [CGF_RS_FBW-1:0] rs_rec_fec_ones = '0;
+  logic [CGF_RS_FBW-1:0] rs_rec_fec_zeros = '0;
   logic rxa_par_valid = 1'b0;
   logic [CGF_WORD-1:0] rxa_par_data = '0;
   logic [CGF_PWW-1:0] rxa_par_index = '0;
@@ -99,22 +119,22 @@ module tb_buf;
       .rxa_info_slot       (rxa_info_slot),
       .rxa_info_sof        (rxa_info_sof),
       .rxa_info_sync       (rxa_info_sync),
-      .rxa_info_rs         (1'b0),
-      .rxa_info_prev_rs    (1'b0),
-      .rxa_info_bypass     (1'b0),
-      .rs_rec_valid        (1'b0),
-      .rs_rec_slot         ('0),
-      .rs_rec_frow         ('0),
-      .rs_rec_dec          (1'b0),
-      .rs_rec_uncorr       ('0),
-      .rs_rec_ent_valid    ('0),
-      .rs_rec_ent_lane     ('0),
-      .rs_rec_ent_value    ('0),
-      .rs_rec_symbols      ('0),
-      .rs_rec_corr_cws     ('0),
-      .rs_rec_uncorr_cws   ('0),
-      .rs_rec_fec_ones     ('0),
-      .rs_rec_fec_zeros    ('0),
+      .rxa_info_rs         (rxa_info_rs),
+      .rxa_info_prev_rs    (rxa_info_prev_rs),
+      .rxa_info_bypass     (rxa_info_bypass),
+      .rs_rec_valid        (rs_rec_valid),
+      .rs_rec_slot         (rs_rec_slot),
+      .rs_rec_frow         (rs_rec_frow),
+      .rs_rec_dec          (rs_rec_dec),
+      .rs_rec_uncorr       (rs_rec_uncorr),
+      .rs_rec_ent_valid    (rs_rec_ent_valid),
+      .rs_rec_ent_lane     (rs_rec_ent_lane),
+      .rs_rec_ent_value    (rs_rec_ent_value),
+      .rs_rec_symbols      (rs_rec_symbols),
+      .rs_rec_corr_cws     (rs_rec_corr_cws),
+      .rs_rec_uncorr_cws   (rs_rec_uncorr_cws),
+      .rs_rec_fec_ones     (rs_rec_fec_ones),
+      .rs_rec_fec_zeros    (rs_rec_fec_zeros),
       .sts_rs_corrected    (),
       .sts_rs_uncorrectable(),
       .rxa_par_valid       (rxa_par_valid),
@@ -222,6 +242,25 @@ module tb_buf;
     end
   end
 
+  // RS record of one frame row as cgf_rs gives it
+  typedef struct {
+    bit sent;
+    bit late;
+    bit dec;
+    bit [Ways-1:0] uncorr;
+    int count[Ways];
+    int lane[Ways][Entries];
+    bit [7:0] value[Ways][Entries];
+    int fec_ones;
+    int fec_zeros;
+  } rs_rec_t;
+
+  typedef struct {
+    longint cyc;
+    int blk;
+    int frow;
+  } rec_ev_t;
+
   // Reference model state
   class blk_c;
     int id;
@@ -235,12 +274,16 @@ module tb_buf;
     bit decoded;
     bit uncorr;
     bit must_decode;
+    bit rs;
+    bit prev_rs;
+    bit bypass;
     longint done_cyc;
     bit [GridBits-1:0] bitmap[GridBits];
     bit [CGF_WORD-1:0] par[ParWords];
     int flip_hp[$];
     int flip_row[$];
     int flip_col[$];
+    rs_rec_t rec[CGF_BLK_FROWS];
   endclass
 
   typedef struct {
@@ -283,6 +326,11 @@ module tb_buf;
   bit resync_test;
   bit jump_test;
   bit noslot_test;
+  bit pair_test;
+  string pair_variant;
+  int pair_rs_first;
+  int pair_rs_last;
+  int pair_bypass_at;
   bit gb_valid[CGF_GB_PERIOD];
 
   // Sequencer state
@@ -306,6 +354,13 @@ module tb_buf;
   bit noslot_done;
   bit decode_next;
   int forced_words;
+  bit seq_rs;
+  bit seq_prev_rs;
+  bit seq_bypass;
+  int pair_first = -1;
+  int pair_second = -1;
+  int last_write_blk = -1;
+  rec_ev_t rec_q[$];
 
   // Reset control
   int reset_cycles_left;
@@ -331,6 +386,14 @@ module tb_buf;
   int rd_start_checks;
   int bitmaps_checked;
   int noslot_words;
+  int rs_words;
+  int rs_masked_words;
+  int rs_err_words;
+  int pair_words[2];
+  int pair_masked[2];
+  int pair_bad[2];
+  int late_records;
+  int late_words;
   longint rd_starts[$];
   int rd_start_slots[$];
 
@@ -367,6 +430,9 @@ module tb_buf;
     b.slot = slot;
     b.start_line = line_count;
     b.ok = ok;
+    b.rs = seq_rs;
+    b.prev_rs = seq_prev_rs;
+    b.bypass = seq_bypass;
     b.next_index = 0;
     for (int k = 0; k < ParWords; k++)
     for (int i = 0; i < CGF_WORD; i += 32) b.par[k][i+:32] = $urandom;
@@ -599,11 +665,14 @@ module tb_buf;
     bit   got_done = 1'b0;
     blk_c b;
 
-    // Block start. The third one of a noslot run gets no slot, and the rotation holds.
+    // Block start. The third one of a noslot run gets no slot, and so do the third and fourth of
+    // a noslot-pair run. The rotation holds.
     if (line == 0 && mfas % CGF_BLK_FRAMES == 0) begin
+      bit no_slot = (noslot_test && !noslot_done && starts_seen == 2) ||
+          (pair_test && starts_seen inside {2, 3});
       prev_tag = blk_tag;
       prev_par_blk = cur_blk;
-      if (noslot_test && !noslot_done && starts_seen == 2) begin
+      if (no_slot) begin
         blk_tag = NoSlot;
         noslot_done = 1'b1;
         $display("tb_buf: block start at cycle %0d gets no slot", cyc);
@@ -611,7 +680,20 @@ module tb_buf;
         slot_count = (slot_count + 1) % CGF_SLOTS;
         blk_tag = slot_count;
       end
+      if (pair_test) begin
+        seq_prev_rs = seq_rs;
+        seq_rs = starts_seen + 1 >= pair_rs_first && starts_seen + 1 <= pair_rs_last;
+        seq_bypass = starts_seen + 1 == pair_bypass_at;
+      end
       b = new_block(blk_tag, seq_sync);
+      if (pair_test) begin
+        string mode = b.rs ? "RS" : "super-FEC";
+        string prev_mode = b.prev_rs ? "RS" : "super-FEC";
+        if (starts_seen == 2) pair_first = b.id;
+        if (starts_seen == 3) pair_second = b.id;
+        $display("tb_buf: block %0d at cycle %0d, slot tag %0d, %s after %s, bypass %0b", b.id,
+                 cyc, blk_tag, mode, prev_mode, b.bypass);
+      end
       b.must_decode = decode_next && seq_sync && blk_tag != NoSlot;
       if (b.must_decode) decode_next = 1'b0;
       cur_blk = b.id;
@@ -676,6 +758,8 @@ module tb_buf;
     words[k].sync &= seq_sync;
     words[k].complete = 1'b1;
     open_words--;
+    b = blks[words[k].blk];
+    last_write_blk = b.id;
 
     rxa_info_valid <= 1'b1;
     rxa_info_data  <= words[k].data;
@@ -684,7 +768,10 @@ module tb_buf;
     rxa_info_sof   <= words[k].sof;
     rxa_info_sync  <= words[k].sync;
 
-    b = blks[words[k].blk];
+    rxa_info_rs      <= b.rs;
+    rxa_info_prev_rs <= b.prev_rs;
+    rxa_info_bypass  <= b.bypass;
+
     if (!words[k].sync || words[k].index != b.next_index) b.ok = 1'b0;
     b.next_index = words[k].index + 1;
     if (words[k].index == InfoWords - 1 && b.ok && b.slot != NoSlot) begin
@@ -719,7 +806,109 @@ module tb_buf;
     rxa_par_slot  <= 2'(tag);
     store_write(tag, k, data, src);
     if (tag != NoSlot) store_wr_cyc[tag] = cyc;
+    if (pair_test && q == CGF_FEC_LANES / CGF_WLANES - 1) make_record(row);
   endtask
+
+  // RS record of a frame row whose FEC word 3 arrives now. It carries the tag of the row's info
+  // words and is sent RecLatency cycles later, as cgf_rs gives it in every mode.
+  task automatic make_record(int row);
+    int frow = (mfas % CGF_BLK_FRAMES) * CGF_FRAME_ROWS + row;
+    blk_c b = blks[cur_blk];
+    rs_rec_t r;
+    int bad = 0;
+    r.sent = 1'b0;
+    r.late = 1'b0;
+    r.dec = seq_sync;
+    r.uncorr = '0;
+    r.fec_ones = 0;
+    r.fec_zeros = 0;
+    if (r.dec && $urandom_range(3) == 0) bad = $urandom_range(2, 1);
+    for (int i = 0; i < bad; i++) r.uncorr[$urandom_range(Ways-1)] = 1'b1;
+    for (int cw = 0; cw < Ways; cw++) begin
+      int picked[$];
+      r.count[cw] = (!r.dec || r.uncorr[cw] || $urandom_range(3) == 0) ? 0 :
+          $urandom_range(Entries, 1);
+      while (picked.size() < r.count[cw]) begin
+        int lane = $urandom_range(CGF_ROW_LANES - 1);
+        if (!(lane inside {picked})) picked.push_back(lane);
+      end
+      picked.sort();
+      for (int e = 0; e < Entries; e++) begin
+        bit [7:0] received = 8'($urandom);
+        if (e < r.count[cw]) begin
+          r.lane[cw][e]  = picked[e];
+          r.value[cw][e] = 8'($urandom_range(255, 1));
+          if (picked[e] >= CGF_INFO_LANES) begin
+            r.fec_ones += $countones(r.value[cw][e] & received);
+            r.fec_zeros += $countones(r.value[cw][e] & ~received);
+          end
+        end else begin
+          r.lane[cw][e]  = r.dec ? $urandom_range(CGF_ROW_LANES - 1) : 0;
+          r.value[cw][e] = r.dec ? received : 8'h00;
+        end
+      end
+    end
+    b.rec[frow] = r;
+    rec_q.push_back('{cyc + RecLatency, b.id, frow});
+  endtask
+
+  // A record that comes once a later block's words are being written is marked late
+  task automatic drive_record(rec_ev_t e);
+    blk_c b = blks[e.blk];
+    int symbols = 0;
+    int corr = 0;
+    b.rec[e.frow].sent = 1'b1;
+    if (last_write_blk != b.id) begin
+      b.rec[e.frow].late = 1'b1;
+      if (b.id == pair_first) late_records++;
+    end
+    rs_rec_valid <= 1'b1;
+    rs_rec_slot <= 2'(b.slot);
+    rs_rec_frow <= 5'(e.frow);
+    rs_rec_dec <= b.rec[e.frow].dec;
+    rs_rec_uncorr <= b.rec[e.frow].uncorr;
+    for (int cw = 0; cw < Ways; cw++) begin
+      for (int en = 0; en < Entries; en++) begin
+        rs_rec_ent_valid[Entries*cw+en] <= en < b.rec[e.frow].count[cw];
+        rs_rec_ent_lane[8*(Entries*cw+en)+:8] <= 8'(b.rec[e.frow].lane[cw][en]);
+        rs_rec_ent_value[8*(Entries*cw+en)+:8] <= b.rec[e.frow].value[cw][en];
+      end
+      symbols += b.rec[e.frow].count[cw];
+      if (b.rec[e.frow].count[cw] > 0) corr++;
+    end
+    rs_rec_symbols <= 8'(symbols);
+    rs_rec_corr_cws <= CGF_RS_RCW'(corr);
+    rs_rec_uncorr_cws <= CGF_RS_RCW'($countones(b.rec[e.frow].uncorr));
+    rs_rec_fec_ones <= CGF_RS_FBW'(b.rec[e.frow].fec_ones);
+    rs_rec_fec_zeros <= CGF_RS_FBW'(b.rec[e.frow].fec_zeros);
+  endtask
+
+  // Expected RS corrections and flag of a word of an RS block. Each lane takes the entries of its
+  // own frame row's record, and rows 0 to 17 of the first RS block after super-FEC have no RS
+  // parity, so they are neither corrected nor counted as decoded.
+  function automatic bit rs_expect(blk_c b, int index, ref bit [CGF_WORD-1:0] mask);
+    bit err = 1'b0;
+    mask = '0;
+    for (int j = 0; j < CGF_WLANES; j++) begin
+      int n = CGF_WLANES * index + j;
+      int frow = n / CGF_INFO_LANES;
+      int p = n % CGF_INFO_LANES;
+      bit row_dec = b.rec[frow].sent && b.rec[frow].dec && (frow >= CGF_PAR_LAG || b.prev_rs);
+      if (!row_dec || b.rec[frow].uncorr != '0) err = 1'b1;
+      if (row_dec)
+        for (int cw = 0; cw < Ways; cw++)
+        for (int e = 0; e < b.rec[frow].count[cw]; e++)
+        if (b.rec[frow].lane[cw][e] == p)
+          mask[CGF_WORD-1-CGF_LANE*j-8*cw-:8] ^= b.rec[frow].value[cw][e];
+    end
+    return err;
+  endfunction
+
+  function automatic bit touches_late(blk_c b, int index);
+    for (int n = CGF_WLANES * index; n < CGF_WLANES * (index + 1); n++)
+    if (b.rec[n/CGF_INFO_LANES].late) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Receive MFAS jump: the count goes from frame 7 of the block to frame 3 of the next one with
   // no block start between. The frames that follow repeat frame rows 12 to 31 of the same slot,
@@ -760,6 +949,8 @@ module tb_buf;
     bit [CGF_WORD-1:0] expect_data;
     bit expect_err;
     blk_c b;
+    int pair;
+    string how;
     if (words.size() == 0) begin
       fail("output word with no input word");
       return;
@@ -776,7 +967,14 @@ module tb_buf;
     expect_data = w.data;
     expect_err = 1'b1;
     b = blks.exists(w.blk) ? blks[w.blk] : null;
-    if (b != null && b.started && b.done && b.decoded && w.sync) begin
+    if (b != null && b.rs) begin
+      bit [CGF_WORD-1:0] mask;
+      expect_err = rs_expect(b, w.index, mask);
+      if (!b.bypass) expect_data ^= mask;
+      rs_words++;
+      if (expect_data != w.data) rs_masked_words++;
+      if (expect_err) rs_err_words++;
+    end else if (b != null && b.started && b.done && b.decoded && w.sync) begin
       bit [CGF_WORD-1:0] mask = '0;
       int first_row = (CGF_WORD * w.index + CGF_VZ) / CGF_INFO_COLS;
       int last_row = (CGF_WORD * w.index + CGF_WORD - 1 + CGF_VZ) / CGF_INFO_COLS;
@@ -787,7 +985,7 @@ module tb_buf;
         if (p - CGF_VZ < CGF_INFO_BITS)
           mask[CGF_WORD-1-k] = b.bitmap[p/CGF_INFO_COLS][p%CGF_INFO_COLS];
       end
-      expect_data ^= mask;
+      if (!b.bypass) expect_data ^= mask;
       expect_err = b.uncorr;
       if (w.index == 0 && snap_state == 0) begin
         snap_state = 1;
@@ -804,17 +1002,30 @@ module tb_buf;
     end
     if (b != null && b.started && w.slot != NoSlot && w.index == InfoWords - 1) cnt_blk[w.slot] = b.id;
 
+    if (buf_out_data === w.data) how = ", left as received";
+    else if (expect_data == w.data) how = ", expected as received";
+    else how = "";
     if (buf_out_data !== expect_data)
       fail($sformatf(
-           "block %0d word %0d data differs in %0d bits",
+           "block %0d word %0d data differs in %0d bits%s",
            w.blk,
            w.index,
            $countones(
                buf_out_data ^ expect_data
-           )
+           ),
+           how
            ));
     if (buf_out_err !== expect_err)
-      fail($sformatf("word %0d err %0b, expected %0b", w.index, buf_out_err, expect_err));
+      fail($sformatf(
+           "block %0d word %0d err %0b, expected %0b", w.blk, w.index, buf_out_err, expect_err));
+
+    pair = (w.blk == pair_first) ? 0 : (w.blk == pair_second) ? 1 : -1;
+    if (pair >= 0) begin
+      pair_words[pair]++;
+      if (expect_data != w.data) pair_masked[pair]++;
+      if (buf_out_data !== expect_data || buf_out_err !== expect_err) pair_bad[pair]++;
+      if (pair == 0 && b != null && touches_late(b, w.index)) late_words++;
+    end
     if (buf_out_oof !== !w.sync)
       fail($sformatf("word %0d oof %0b, expected %0b", w.index, buf_out_oof, !w.sync));
     if (buf_out_sof !== w.sof)
@@ -947,6 +1158,26 @@ module tb_buf;
     resync_test = $test$plusargs("resync");
     jump_test   = $test$plusargs("jump");
     noslot_test = $test$plusargs("noslot");
+    pair_test = $value$plusargs("pair=%s", pair_variant);
+    pair_bypass_at = -1;
+    if (pair_test) begin
+      // Block starts in RS mode and the one in bypass, counted from the first whole block. Starts
+      // 3 and 4 get no slot.
+      if (pair_variant == "bypass") begin
+        pair_rs_first  = 2;
+        pair_rs_last   = 4;
+        pair_bypass_at = 4;
+      end else if (pair_variant == "to-sfec") begin
+        pair_rs_first = 2;
+        pair_rs_last  = 3;
+      end else if (pair_variant == "to-rs") begin
+        pair_rs_first = 4;
+        pair_rs_last  = 5;
+      end else begin
+        $display("FAIL tb_buf: no noslot-pair variant %s", pair_variant);
+        $fatal(1);
+      end
+    end
     for (int s = 0; s < CGF_SLOTS; s++) begin
       cnt_blk[s] = -1;
       store_wr_cyc[s] = -1;
@@ -964,6 +1195,7 @@ module tb_buf;
     if (resync_test) run_name = {run_name, " resync"};
     if (jump_test) run_name = {run_name, " jump"};
     if (noslot_test) run_name = {run_name, " noslot"};
+    if (pair_test) run_name = {run_name, " noslot-pair ", pair_variant};
     $display("tb_buf: seed %0d, %s, %0d blocks", seed, run_name, blocks_to_run);
 
     cyc = 0;
@@ -987,6 +1219,7 @@ module tb_buf;
       itr_flip_valid <= 1'b0;
       itr_blk_start <= 1'b0;
       itr_blk_done <= 1'b0;
+      rs_rec_valid <= 1'b0;
 
       // Line side, also in the first cycle after a reset
       if (reset_cycles_left == 0 && traffic_on && gb_valid[gb_phase]) begin
@@ -1004,6 +1237,15 @@ module tb_buf;
         if (e.cyc < cyc) fail("scheduler event late");
         drive_event(e);
         if (events.size() > 0 && events[0].cyc == e.cyc) fail("two scheduler events in one cycle");
+      end
+
+      // RS records
+      while (rec_q.size() > 0 && rec_q[0].cyc <= cyc) begin
+        rec_ev_t e;
+        e = rec_q.pop_front();
+        if (e.cyc < cyc) fail("RS record late");
+        if (blks.exists(e.blk)) drive_record(e);
+        if (rec_q.size() > 0 && rec_q[0].cyc == e.cyc) fail("two RS records in one cycle");
       end
 
       @(posedge clk);
@@ -1052,6 +1294,7 @@ module tb_buf;
         for (int s = 0; s < CGF_SLOTS; s++) cnt_blk[s] = -1;
         open_words = 0;
         events.delete();
+        rec_q.delete();
         next_free = 0;
         blks.delete();
       end
@@ -1094,6 +1337,14 @@ module tb_buf;
                      sealed_drops, drop_blk_counted));
     if (noslot_test && (!noslot_done || noslot_words < InfoWords))
       fail($sformatf("noslot scenario: %0d words of a block with no slot", noslot_words));
+    if (pair_test &&
+        (pair_first < 0 || pair_second != pair_first + 1 || pair_words[0] != InfoWords ||
+         pair_words[1] != InfoWords || late_records == 0 || late_words == 0 ||
+         rs_masked_words == 0 || rs_err_words == 0 || rs_err_words == rs_words ||
+         (blks[pair_first].rs && pair_masked[0] == 0)))
+      fail($sformatf(
+           "noslot-pair scenario: %0d and %0d words, %0d late records, %0d RS words, %0d corrected",
+           pair_words[0], pair_words[1], late_records, rs_words, rs_masked_words));
     if (rd_starts.size() != 0) fail("buf_rd_start with no block start read out");
     if (outputs != firsts - lost_at_reset)
       fail($sformatf("%0d words out for %0d in", outputs, firsts));
@@ -1106,9 +1357,18 @@ module tb_buf;
     $display("tb_buf: %0d bitmaps of %0d by %0d compared", bitmaps_checked, GridBits, GridBits);
     $display("tb_buf: %0d row and %0d column parity compares, %0d counts of their own block's parity",
              rpar_checked, cpar_checked, counts_own);
-    if (jump_test || noslot_test)
+    if (jump_test || noslot_test || pair_test)
       $display("tb_buf: %0d parity words held off a sealed store, %0d words of a block with no slot",
                sealed_drops, noslot_words);
+    if (pair_test) begin
+      $display("tb_buf: %0d words of RS blocks, %0d of them corrected and %0d flagged", rs_words,
+               rs_masked_words, rs_err_words);
+      $display(
+          "tb_buf: blocks %0d and %0d with no slot, %0d and %0d words corrected, %0d and %0d wrong",
+          pair_first, pair_second, pair_masked[0], pair_masked[1], pair_bad[0], pair_bad[1]);
+      $display("tb_buf: %0d records of block %0d after words of block %0d, %0d words in their rows",
+               late_records, pair_first, pair_second, late_words);
+    end
     if (errors == 0) begin
       $display("PASS tb_buf %s seed %0d", run_name, seed);
       $finish;
