@@ -212,27 +212,33 @@ module cgf_buf (
   wire [  BASE_W-1:0] buf_rd_pos;
   wire                buf_rd_sof;
   wire                buf_rd_sync;
+  wire                buf_rd_rs;
+  wire                buf_rd_bypass;
 
   cgf_buf_delay u_delay (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .buf_dly_wr        (rxa_info_valid),
-      .buf_dly_wr_data   (rxa_info_data),
-      .buf_dly_wr_index  (rxa_info_index),
-      .buf_dly_wr_slot   (rxa_info_slot),
-      .buf_dly_wr_sof    (rxa_info_sof),
-      .buf_dly_wr_sync   (rxa_info_sync),
-      .buf_dly_wr_base   (buf_wr_base),
-      .buf_dly_wr_pos    (buf_wr_pos),
-      .buf_dly_go        (buf_go),
-      .buf_dly_rd_valid_q(buf_rd_valid),
-      .buf_dly_rd_data_q (buf_rd_data),
-      .buf_dly_rd_index_q(buf_rd_index),
-      .buf_dly_rd_slot_q (buf_rd_tag_slot),
-      .buf_dly_rd_base_q (buf_rd_base),
-      .buf_dly_rd_pos_q  (buf_rd_pos),
-      .buf_dly_rd_sof_q  (buf_rd_sof),
-      .buf_dly_rd_sync_q (buf_rd_sync)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .buf_dly_wr         (rxa_info_valid),
+      .buf_dly_wr_data    (rxa_info_data),
+      .buf_dly_wr_index   (rxa_info_index),
+      .buf_dly_wr_slot    (rxa_info_slot),
+      .buf_dly_wr_sof     (rxa_info_sof),
+      .buf_dly_wr_sync    (rxa_info_sync),
+      .buf_dly_wr_rs      (rxa_info_rs),
+      .buf_dly_wr_bypass  (rxa_info_bypass),
+      .buf_dly_wr_base    (buf_wr_base),
+      .buf_dly_wr_pos     (buf_wr_pos),
+      .buf_dly_go         (buf_go),
+      .buf_dly_rd_valid_q (buf_rd_valid),
+      .buf_dly_rd_data_q  (buf_rd_data),
+      .buf_dly_rd_index_q (buf_rd_index),
+      .buf_dly_rd_slot_q  (buf_rd_tag_slot),
+      .buf_dly_rd_base_q  (buf_rd_base),
+      .buf_dly_rd_pos_q   (buf_rd_pos),
+      .buf_dly_rd_sof_q   (buf_rd_sof),
+      .buf_dly_rd_sync_q  (buf_rd_sync),
+      .buf_dly_rd_rs_q    (buf_rd_rs),
+      .buf_dly_rd_bypass_q(buf_rd_bypass)
   );
 
   // Newest run base per slot, forwarded so a block start can meet the write of its last word
@@ -354,7 +360,6 @@ module cgf_buf (
       .rxa_info_slot       (rxa_info_slot),
       .rxa_info_rs         (rxa_info_rs),
       .rxa_info_prev_rs    (rxa_info_prev_rs),
-      .rxa_info_bypass     (rxa_info_bypass),
       .buf_rs_wr_pos       (buf_wr_pos),
       .rs_rec_valid        (rs_rec_valid),
       .rs_rec_slot         (rs_rec_slot),
@@ -373,6 +378,8 @@ module cgf_buf (
       .buf_rs_in_index     (buf_rd_index),
       .buf_rs_in_slot      (buf_rd_tag_slot),
       .buf_rs_in_pos       (buf_rd_pos),
+      .buf_rs_in_rs        (buf_rd_rs),
+      .buf_rs_in_bypass    (buf_rd_bypass),
       .buf_rs_word_s10     (buf_rs_word),
       .buf_rs_bypass_s10   (buf_rs_bypass),
       .buf_rs_err_s10      (buf_rs_err),

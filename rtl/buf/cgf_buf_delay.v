@@ -1,8 +1,8 @@
 // Data delay buffer: 6,144 info words in three banks of 2,048, each bank its own RAM. Words
 // are written in completion order at a free-running pointer and read back in the same order,
 // one per buf_dly_go pulse, so the read trails the write by more than a bank. Each word keeps
-// its tags and the ring address where its run of consecutive words started, which later tells
-// a word of the decoded block from a stale one in the same slot.
+// its tags, its block's FEC mode and bypass, and the ring address where its run of consecutive
+// words started, which later tells a word of the decoded block from a stale one in the same slot.
 module cgf_buf_delay (
     clk,
     rst_n,
@@ -12,6 +12,8 @@ module cgf_buf_delay (
     buf_dly_wr_slot,
     buf_dly_wr_sof,
     buf_dly_wr_sync,
+    buf_dly_wr_rs,
+    buf_dly_wr_bypass,
     buf_dly_wr_base,
     buf_dly_wr_pos,
     buf_dly_go,
@@ -22,7 +24,9 @@ module cgf_buf_delay (
     buf_dly_rd_base_q,
     buf_dly_rd_pos_q,
     buf_dly_rd_sof_q,
-    buf_dly_rd_sync_q
+    buf_dly_rd_sync_q,
+    buf_dly_rd_rs_q,
+    buf_dly_rd_bypass_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,6 +47,8 @@ module cgf_buf_delay (
   input wire [SLOT_W-1:0] buf_dly_wr_slot;
   input wire buf_dly_wr_sof;
   input wire buf_dly_wr_sync;
+  input wire buf_dly_wr_rs;
+  input wire buf_dly_wr_bypass;
   output wire [BASE_W-1:0] buf_dly_wr_base;
   output wire [BASE_W-1:0] buf_dly_wr_pos;
   input wire buf_dly_go;
@@ -54,6 +60,8 @@ module cgf_buf_delay (
   output reg [BASE_W-1:0] buf_dly_rd_pos_q;
   output reg buf_dly_rd_sof_q;
   output reg buf_dly_rd_sync_q;
+  output reg buf_dly_rd_rs_q;
+  output reg buf_dly_rd_bypass_q;
 
   localparam integer BANKS = CGF_RING_BANKS;
   localparam integer LAST_WORD = CGF_RING_BANK_WORDS - 1;
@@ -67,7 +75,9 @@ module cgf_buf_delay (
   localparam integer ENT_BASE = ENT_SLOT + SLOT_W;
   localparam integer ENT_SOF = ENT_BASE + BASE_W;
   localparam integer ENT_SYNC = ENT_SOF + 1;
-  localparam integer ENT_W = ENT_SYNC + 1;
+  localparam integer ENT_RS = ENT_SYNC + 1;
+  localparam integer ENT_BYPASS = ENT_RS + 1;
+  localparam integer ENT_W = ENT_BYPASS + 1;
 
   // Pointers
   reg [BANK_W-1:0] buf_dly_wbank_q;
@@ -132,6 +142,8 @@ module cgf_buf_delay (
 
   // Banks
   wire [ENT_W-1:0] buf_dly_wentry = {
+    buf_dly_wr_bypass,
+    buf_dly_wr_rs,
     buf_dly_wr_sync,
     buf_dly_wr_sof,
     buf_dly_wr_base,
@@ -223,6 +235,8 @@ module cgf_buf_delay (
       buf_dly_rd_pos_q   <= {buf_dly_rbank_s2, buf_dly_roff_s2};
       buf_dly_rd_sof_q   <= buf_dly_rentry_s2[ENT_SOF];
       buf_dly_rd_sync_q  <= buf_dly_rentry_s2[ENT_SYNC];
+      buf_dly_rd_rs_q    <= buf_dly_rentry_s2[ENT_RS];
+      buf_dly_rd_bypass_q <= buf_dly_rentry_s2[ENT_BYPASS];
     end
   end
 

@@ -5,7 +5,9 @@
 // Each lane of a word then takes the values whose lane matches its position in its row. The
 // row's counts travel with its record and go to the monitor with the word that holds lane 238.
 // The fetch is decided in stage 4 and reaches the record macros from flops in stage 5, so the
-// macro read trails the decision by a cycle and the mask stages after it are one shorter.
+// macro read trails the decision by a cycle and the mask stages after it are one shorter. Mode
+// and bypass come with every word from the delay ring, and a record is judged by the mode of the
+// word that opened its row, so blocks with no slot never borrow each other's.
 module cgf_buf_rs (
     clk,
     rst_n,
@@ -14,7 +16,6 @@ module cgf_buf_rs (
     rxa_info_slot,
     rxa_info_rs,
     rxa_info_prev_rs,
-    rxa_info_bypass,
     buf_rs_wr_pos,
     rs_rec_valid,
     rs_rec_slot,
@@ -33,6 +34,8 @@ module cgf_buf_rs (
     buf_rs_in_index,
     buf_rs_in_slot,
     buf_rs_in_pos,
+    buf_rs_in_rs,
+    buf_rs_in_bypass,
     buf_rs_word_s10,
     buf_rs_bypass_s10,
     buf_rs_err_s10,
@@ -57,7 +60,6 @@ module cgf_buf_rs (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SLOT_W = 2;
-  localparam integer TAGS = 1 << SLOT_W;
   localparam integer SYM_W = 8;
   localparam integer WAYS = 16;
   localparam integer ENTRIES = 8;
@@ -112,7 +114,6 @@ module cgf_buf_rs (
   input wire [SLOT_W-1:0] rxa_info_slot;
   input wire rxa_info_rs;
   input wire rxa_info_prev_rs;
-  input wire rxa_info_bypass;
   input wire [POS_W-1:0] buf_rs_wr_pos;
   input wire rs_rec_valid;
   input wire [SLOT_W-1:0] rs_rec_slot;
@@ -131,6 +132,8 @@ module cgf_buf_rs (
   input wire [CGF_IWW-1:0] buf_rs_in_index;
   input wire [SLOT_W-1:0] buf_rs_in_slot;
   input wire [POS_W-1:0] buf_rs_in_pos;
+  input wire buf_rs_in_rs;
+  input wire buf_rs_in_bypass;
   output reg buf_rs_word_s10;
   output reg buf_rs_bypass_s10;
   output reg buf_rs_err_s10;
@@ -147,25 +150,6 @@ module cgf_buf_rs (
   output reg [FEC_W-1:0] buf_rs_fec_zeros_s10;
   output reg [COUNT_W-1:0] sts_rs_corrected;
   output reg [COUNT_W-1:0] sts_rs_uncorrectable;
-
-  // Mode of the newest word written to each slot tag. When a block's word 0 is read, that newest
-  // word always belongs to the same block, because the read trails the write by one to two blocks.
-  // RS decoding does not need a slot, so a block with none keeps its rows apart under tag 3.
-  reg [TAGS-1:0] buf_rs_last_rs_q;
-  reg [TAGS-1:0] buf_rs_last_prev_q;
-  reg [TAGS-1:0] buf_rs_last_bypass_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_rs_last_rs_q     <= {TAGS{1'b0}};
-      buf_rs_last_prev_q   <= {TAGS{1'b1}};
-      buf_rs_last_bypass_q <= {TAGS{1'b0}};
-    end else if (rxa_info_valid) begin
-      buf_rs_last_rs_q[rxa_info_slot]     <= rxa_info_rs;
-      buf_rs_last_prev_q[rxa_info_slot]   <= rxa_info_prev_rs;
-      buf_rs_last_bypass_q[rxa_info_slot] <= rxa_info_bypass;
-    end
-  end
 
   // Section of a ring offset, and the store address of a bank and section
   function [SECT_W-1:0] ring_sect;
@@ -199,6 +183,8 @@ module cgf_buf_rs (
   reg [1:0] buf_rs_wr_bank_c1;
   reg [SECT_W-1:0] buf_rs_wr_sect_c1;
   reg [TAG_W-1:0] buf_rs_wr_tag_c1;
+  reg buf_rs_wr_rs_c1;
+  reg buf_rs_wr_prev_c1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) buf_rs_wr_c1 <= 1'b0;
@@ -212,6 +198,8 @@ module cgf_buf_rs (
     buf_rs_wr_bank_c1  <= buf_rs_wr_pos[POS_W-1-:2];
     buf_rs_wr_sect_c1  <= ring_sect(buf_rs_wr_pos[CGF_IWW-1:0]);
     buf_rs_wr_tag_c1   <= buf_rs_wr_pos[TAG_W-1:0];
+    buf_rs_wr_rs_c1    <= rxa_info_rs;
+    buf_rs_wr_prev_c1  <= rxa_info_prev_rs;
   end
 
   // The word opens a row when it holds the row's lane 0: it either straddles into the row or
@@ -227,6 +215,8 @@ module cgf_buf_rs (
   reg [FROW_W-1:0] buf_rs_claim_frow_c2;
   reg [ADDR_W-1:0] buf_rs_claim_addr_c2;
   reg [TAG_W-1:0] buf_rs_claim_tag_c2;
+  reg buf_rs_claim_rs_c2;
+  reg buf_rs_claim_prev_c2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) buf_rs_claim_c2 <= 1'b0;
@@ -238,6 +228,8 @@ module cgf_buf_rs (
     buf_rs_claim_frow_c2 <= buf_rs_wr_frow_c1 + {{(FROW_W - 1) {1'b0}}, wr_straddle_c1};
     buf_rs_claim_addr_c2 <= wr_addr_c1;
     buf_rs_claim_tag_c2  <= buf_rs_wr_tag_c1;
+    buf_rs_claim_rs_c2   <= buf_rs_wr_rs_c1;
+    buf_rs_claim_prev_c2 <= buf_rs_wr_prev_c1;
   end
 
   // Incoming record, registered so that the place lookup below starts from a flop. Records
@@ -277,8 +269,12 @@ module cgf_buf_rs (
   end
 
   // Place of each frame row's record, claimed by the word that opens the row and used up by
-  // the row's record. A record whose row was never opened in its slot is dropped.
+  // the row's record. A record whose row was never opened in its slot is dropped. The place
+  // also keeps the opening word's mode and previous mode, because by the time the record of a
+  // block's last row arrives the next block's words are being written.
   reg [CGF_BLK_FROWS-1:0] buf_rs_place_ok_q;
+  reg [CGF_BLK_FROWS-1:0] buf_rs_place_rs_q;
+  reg [CGF_BLK_FROWS-1:0] buf_rs_place_prev_q;
   reg [SLOT_W-1:0] buf_rs_place_slot_q[0:CGF_BLK_FROWS-1];
   reg [ADDR_W-1:0] buf_rs_place_addr_q[0:CGF_BLK_FROWS-1];
   reg [TAG_W-1:0] buf_rs_place_tag_q[0:CGF_BLK_FROWS-1];
@@ -290,10 +286,16 @@ module cgf_buf_rs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_rs_place_ok_q <= {CGF_BLK_FROWS{1'b0}};
+      buf_rs_place_ok_q   <= {CGF_BLK_FROWS{1'b0}};
+      buf_rs_place_rs_q   <= {CGF_BLK_FROWS{1'b0}};
+      buf_rs_place_prev_q <= {CGF_BLK_FROWS{1'b1}};
     end else begin
       if (rec_store) buf_rs_place_ok_q[buf_rs_rec_frow_r1] <= 1'b0;
-      if (buf_rs_claim_c2) buf_rs_place_ok_q[buf_rs_claim_frow_c2] <= 1'b1;
+      if (buf_rs_claim_c2) begin
+        buf_rs_place_ok_q[buf_rs_claim_frow_c2]   <= 1'b1;
+        buf_rs_place_rs_q[buf_rs_claim_frow_c2]   <= buf_rs_claim_rs_c2;
+        buf_rs_place_prev_q[buf_rs_claim_frow_c2] <= buf_rs_claim_prev_c2;
+      end
     end
   end
 
@@ -307,8 +309,8 @@ module cgf_buf_rs (
 
   // Record of a frame row. Rows 0 to 17 of the first RS block carry no RS parity, and a row that
   // is not decoded keeps no correction.
-  wire rec_rs = buf_rs_last_rs_q[buf_rs_rec_slot_r1];
-  wire rec_r5 = rec_rs && !buf_rs_last_prev_q[buf_rs_rec_slot_r1] && buf_rs_rec_frow_r1 < R5_ROWS;
+  wire rec_rs = buf_rs_place_rs_q[buf_rs_rec_frow_r1];
+  wire rec_r5 = rec_rs && !buf_rs_place_prev_q[buf_rs_rec_frow_r1] && buf_rs_rec_frow_r1 < R5_ROWS;
   wire rec_decoded = rec_rs && !rec_r5 && buf_rs_rec_dec_r1;
   wire rec_bad = !rec_decoded || buf_rs_rec_uncorr_r1 != {WAYS{1'b0}};
   reg [FIX_W-1:0] rec_value;
@@ -396,8 +398,8 @@ module cgf_buf_rs (
   reg [1:0] buf_rs_bank_s3;
   reg [SECT_W-1:0] buf_rs_sect_s3;
   reg [TAG_W-1:0] buf_rs_tag_s3;
-  reg [TAGS-1:0] buf_rs_rd_rs_q;
-  reg [TAGS-1:0] buf_rs_rd_bypass_q;
+  reg buf_rs_mode_s3;
+  reg buf_rs_bypass_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) buf_rs_valid_s <= 7'd0;
@@ -406,25 +408,12 @@ module cgf_buf_rs (
 
   always @(posedge clk) begin
     buf_rs_index_s3 <= buf_rs_in_index;
-    buf_rs_slot_s3  <= buf_rs_in_slot;
-    buf_rs_bank_s3  <= buf_rs_in_pos[POS_W-1-:2];
-    buf_rs_sect_s3  <= ring_sect(buf_rs_in_pos[CGF_IWW-1:0]);
-    buf_rs_tag_s3   <= buf_rs_in_pos[TAG_W-1:0];
-  end
-
-  wire word0_s3 = buf_rs_valid_s[3] && buf_rs_index_s3 == {CGF_IWW{1'b0}};
-  wire mode_rs_s3 = word0_s3 ? buf_rs_last_rs_q[buf_rs_slot_s3] : buf_rs_rd_rs_q[buf_rs_slot_s3];
-  wire mode_bypass_s3 = word0_s3 ? buf_rs_last_bypass_q[buf_rs_slot_s3] :
-      buf_rs_rd_bypass_q[buf_rs_slot_s3];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_rs_rd_rs_q     <= {TAGS{1'b0}};
-      buf_rs_rd_bypass_q <= {TAGS{1'b0}};
-    end else if (word0_s3) begin
-      buf_rs_rd_rs_q[buf_rs_slot_s3]     <= buf_rs_last_rs_q[buf_rs_slot_s3];
-      buf_rs_rd_bypass_q[buf_rs_slot_s3] <= buf_rs_last_bypass_q[buf_rs_slot_s3];
-    end
+    buf_rs_slot_s3 <= buf_rs_in_slot;
+    buf_rs_bank_s3 <= buf_rs_in_pos[POS_W-1-:2];
+    buf_rs_sect_s3 <= ring_sect(buf_rs_in_pos[CGF_IWW-1:0]);
+    buf_rs_tag_s3 <= buf_rs_in_pos[TAG_W-1:0];
+    buf_rs_mode_s3 <= buf_rs_in_rs;
+    buf_rs_bypass_s3 <= buf_rs_in_bypass;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -447,8 +436,8 @@ module cgf_buf_rs (
     buf_rs_slot_s4  <= buf_rs_slot_s3;
     buf_rs_addr_s4  <= rd_addr_s3;
     buf_rs_tag_s4   <= buf_rs_tag_s3;
-    buf_rs_mode_s   <= {buf_rs_mode_s[8:4], mode_rs_s3};
-    buf_rs_bypass_s <= {buf_rs_bypass_s[8:4], mode_bypass_s3};
+    buf_rs_mode_s   <= {buf_rs_mode_s[8:4], buf_rs_mode_s3};
+    buf_rs_bypass_s <= {buf_rs_bypass_s[8:4], buf_rs_bypass_s3};
   end
 
   // Stage 4: lanes of the word in its rows and the fetch of a new last row

@@ -49,6 +49,8 @@ module fv_ring (
       .buf_dly_wr_slot   (),
       .buf_dly_wr_sof    (),
       .buf_dly_wr_sync   (),
+      .buf_dly_wr_rs     (),
+      .buf_dly_wr_bypass (),
       .buf_dly_wr_base   (),
       .buf_dly_go        (go),
       .buf_dly_rd_valid_q(),
@@ -57,7 +59,9 @@ module fv_ring (
       .buf_dly_rd_slot_q (),
       .buf_dly_rd_base_q (),
       .buf_dly_rd_sof_q  (),
-      .buf_dly_rd_sync_q ()
+      .buf_dly_rd_sync_q (),
+      .buf_dly_rd_rs_q   (),
+      .buf_dly_rd_bypass_q()
   );
 
   wire [1:0] wr_bank = u_delay.buf_dly_wbank_q;

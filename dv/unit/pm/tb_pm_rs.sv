@@ -43,7 +43,6 @@ module tb_pm_rs;
   logic [1:0] rxa_info_slot = '0;
   logic rxa_info_rs = 1'b0;
   logic rxa_info_prev_rs = 1'b0;
-  logic rxa_info_bypass = 1'b0;
   logic [12:0] buf_rs_wr_pos = '0;
   logic rs_rec_valid = 1'b0;
   logic [1:0] rs_rec_slot = '0;
@@ -62,6 +61,8 @@ module tb_pm_rs;
   logic [10:0] buf_rs_in_index = '0;
   logic [1:0] buf_rs_in_slot = '0;
   logic [12:0] buf_rs_in_pos = '0;
+  logic buf_rs_in_rs = 1'b0;
+  logic buf_rs_in_bypass = 1'b0;
   wire buf_rs_word;
   wire buf_rs_bypass;
   wire buf_rs_err;
@@ -96,7 +97,6 @@ module tb_pm_rs;
       .rxa_info_slot       (rxa_info_slot),
       .rxa_info_rs         (rxa_info_rs),
       .rxa_info_prev_rs    (rxa_info_prev_rs),
-      .rxa_info_bypass     (rxa_info_bypass),
       .buf_rs_wr_pos       (buf_rs_wr_pos),
       .rs_rec_valid        (rs_rec_valid),
       .rs_rec_slot         (rs_rec_slot),
@@ -115,6 +115,8 @@ module tb_pm_rs;
       .buf_rs_in_index     (buf_rs_in_index),
       .buf_rs_in_slot      (buf_rs_in_slot),
       .buf_rs_in_pos       (buf_rs_in_pos),
+      .buf_rs_in_rs        (buf_rs_in_rs),
+      .buf_rs_in_bypass    (buf_rs_in_bypass),
       .buf_rs_word_s10     (buf_rs_word),
       .buf_rs_bypass_s10   (buf_rs_bypass),
       .buf_rs_err_s10      (buf_rs_err),
@@ -299,7 +301,6 @@ module tb_pm_rs;
         rxa_info_slot <= 2'(slot);
         rxa_info_rs <= rs;
         rxa_info_prev_rs <= prev_rs;
-        rxa_info_bypass <= bypass;
         buf_rs_wr_pos <= ring_pos(ring_next);
         word_frame.push_back(k);
         word_index.push_back(frames[k] * FrameWords + w);
@@ -369,6 +370,8 @@ module tb_pm_rs;
       buf_rs_in_index <= 11'(word_index[i]);
       buf_rs_in_slot  <= 2'(slot);
       buf_rs_in_pos   <= ring_pos(word_pos[i]);
+      buf_rs_in_rs    <= rs;
+      buf_rs_in_bypass <= bypass;
       due_data[cycle+OutDelay] = data;
       due_mask[cycle+OutDelay] = mask;
       due_rs[cycle+OutDelay]   = rs;
