@@ -9,7 +9,7 @@ BUF_VFLAGS = --binary $(COV_VFLAGS) --timing --assert -j 2 -Wno-fatal -Wno-lint 
 # Seed, gearbox placement and scenario of each run
 BUF_RUNS := 1:spread: 2:bunched: 3:random: 4:spread:+reset 5:bunched:+resync 8:spread:+jump 9:random:+noslot \
 	10:spread:+pair=bypass 11:bunched:+pair=to-sfec 12:random:+pair=to-rs
-BUF_SMALL_RUNS := 6:random:+resync 7:spread:+reset
+BUF_SMALL_RUNS := 6:random:+resync 7:spread:+reset 13:spread:+pair=bypass
 
 TEST_TARGETS += test-buf
 COV_FILES += $(foreach r,$(BUF_RUNS),$(COV_DIR)/buf-$(firstword $(subst :, ,$(r))).dat) \
