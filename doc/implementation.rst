@@ -245,7 +245,7 @@ data, so the data of the last read holds until the next read as in the behaviora
      - 1
    * - ``cgf_buf_delay``, three banks
      - one-port
-     - 2,048 x 540
+     - 2,048 x 542
      - fakeram7_2048x39
      - 3 x 14
    * - ``cgf_buf_bitmap``, three bitmaps of 32 banks
@@ -1690,7 +1690,7 @@ Reduced build
 include files. Only the array side of the buffer shrinks. The delay ring, the pacing RAM, the
 RS corrections and the received parity store keep their full-size frame, because the info
 words stay 512 bits wide and the block keeps its 1,912 of them. So the reduced ``cgf_buf``
-still holds three 2,048 by 540 banks, and a formal run over the buffer delay sees a
+still holds three 2,048 by 542 banks, and a formal run over the buffer delay sees a
 5,800-cycle depth.
 
 .. list-table:: Sizes that change in the reduced build

@@ -1089,7 +1089,7 @@ The sideband outputs are low while ``buf_out_valid`` is low. Info word i of a bl
 
 ``buf_rd_start`` pulses 7 cycles before ``buf_out_valid`` of every word with index 0 and ``rxa_info_sync`` high, with that word's slot on ``buf_rd_slot``. For a block with no slot that is 3, which cuts no decode. A word with slot tag 3 fetches no bitmap row and takes no mask.
 
-The RS records from ``cgf_rs`` are stored by the delay ring position of the info word that opens their frame row, that is the word that holds the row's lane 0 (info word i opens a row when 4i mod 239 is 0 or above 235). Each bank of the ring is cut into 35 sections of 59 words (the last one 42 words), and each section holds one record of 2,049 bits with its counts (105 records in one 1R1W RAM). The opening words of consecutive frame rows are 59 or 60 words apart, so two records never wait in the same section. When an opening word is written, the buffer notes its section, the low six bits of its ring offset and its slot tag under its frame row, and clears the section's fresh mark. A record of ``cgf_rs`` goes to the section noted for its frame row if the slot tag matches and that note has not been used yet. Otherwise it is dropped. Tag 3 is kept like a slot here, so the frame rows of a block with no slot are RS corrected as any other. The record is then marked fresh and keeps the noted offset bits. The readout fetches at every word that opens a row (and at any word that reaches a new row without opening it) and takes the record only if it is fresh and its offset bits match the word's own, which clears the mark. So a frame row takes exactly the record of its own arrival, whatever the MFAS count did in between, and a row without one reads as not decoded. A record must arrive before the readout reaches its frame row, which the decode latency of ``cgf_rs`` gives with thousands of cycles to spare. Info word i has its first lane in frame row 4i div 239 of the block. A word takes a value for byte b of its lane j when an entry of codeword b in the record of the lane's frame row names the lane's position in that row. The mode and bypass of a block are those of the newest word written to its slot tag when its word 0 is read, which is a word of the same block because the read trails the write by at most 3,952 words, less than three blocks. Two blocks in a row with no slot share tag 3, so the first of them can take the mode of the second.
+The RS records from ``cgf_rs`` are stored by the delay ring position of the info word that opens their frame row, that is the word that holds the row's lane 0 (info word i opens a row when 4i mod 239 is 0 or above 235). Each bank of the ring is cut into 35 sections of 59 words (the last one 42 words), and each section holds one record of 2,049 bits with its counts (105 records in one 1R1W RAM). The opening words of consecutive frame rows are 59 or 60 words apart, so two records never wait in the same section. When an opening word is written, the buffer notes its section, the low six bits of its ring offset and its slot tag under its frame row, and clears the section's fresh mark. A record of ``cgf_rs`` goes to the section noted for its frame row if the slot tag matches and that note has not been used yet. Otherwise it is dropped. Tag 3 is kept like a slot here, so the frame rows of a block with no slot are RS corrected as any other. The record is then marked fresh and keeps the noted offset bits. The readout fetches at every word that opens a row (and at any word that reaches a new row without opening it) and takes the record only if it is fresh and its offset bits match the word's own, which clears the mark. So a frame row takes exactly the record of its own arrival, whatever the MFAS count did in between, and a row without one reads as not decoded. A record must arrive before the readout reaches its frame row, which the decode latency of ``cgf_rs`` gives with thousands of cycles to spare. Info word i has its first lane in frame row 4i div 239 of the block. A word takes a value for byte b of its lane j when an entry of codeword b in the record of the lane's frame row names the lane's position in that row. Every word keeps the ``rxa_info_rs`` and ``rxa_info_bypass`` it was written with in the delay ring, and the readout takes them from there, so each block is read out with its own mode and bypass whether or not it has a slot. The RS record of a frame row is judged with the ``rxa_info_rs`` and ``rxa_info_prev_rs`` of the word that opened the row, which the buffer notes with the row's section, because the records of a block's last frame rows arrive while the next block's words are already written. For example, two blocks in a row with no slot both carry tag 3, and a bypass set between their block starts applies to the second one only.
 
 For example, when the MFAS count runs 16 to 21 and then takes a received 25 (three frames dropped at the far end), the slot does not change, and frames 25 to 29 bring frame rows 4 to 23 of that slot a second time. Each of them arrives five frames (1,195 info words) after the earlier frame with the same frame rows, so its opening words and records are in other sections and the readout applies each record to the rows it was decoded from.
 

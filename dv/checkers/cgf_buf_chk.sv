@@ -7,6 +7,8 @@ module cgf_buf_chk (
     rxa_info_index,
     rxa_info_slot,
     rxa_info_sync,
+    rxa_info_rs,
+    rxa_info_bypass,
     rxa_par_valid,
     rxa_par_index,
     rxa_par_slot,
@@ -37,6 +39,8 @@ module cgf_buf_chk (
     buf_rd_start,
     buf_rd_slot,
     buf_ro_apply,
+    buf_rs_word,
+    buf_rs_bypass,
     buf_out_valid,
     buf_out_sof,
     buf_out_err,
@@ -60,6 +64,8 @@ module cgf_buf_chk (
   input logic [CGF_IWW-1:0] rxa_info_index;
   input logic [1:0] rxa_info_slot;
   input logic rxa_info_sync;
+  input logic rxa_info_rs;
+  input logic rxa_info_bypass;
   input logic rxa_par_valid;
   input logic [CGF_PWW-1:0] rxa_par_index;
   input logic [1:0] rxa_par_slot;
@@ -90,6 +96,8 @@ module cgf_buf_chk (
   input logic buf_rd_start;
   input logic [1:0] buf_rd_slot;
   input logic buf_ro_apply;
+  input logic buf_rs_word;
+  input logic buf_rs_bypass;
   input logic buf_out_valid;
   input logic buf_out_sof;
   input logic buf_out_err;
@@ -266,6 +274,8 @@ module cgf_buf_chk (
     logic [1:0] slot;
     logic [CGF_IWW-1:0] index;
     logic sync;
+    logic rs;
+    logic bypass;
     int run;
   } chk_word_t;
 
@@ -298,7 +308,7 @@ module cgf_buf_chk (
         chk_prev_run <= chk_run_now;
         if (rxa_info_slot < CGF_SLOTS) chk_slot_run[rxa_info_slot] <= chk_run_now;
         chk_ring[chk_wr_words%RingWords] <= '{rxa_info_slot, rxa_info_index, rxa_info_sync,
-                                               chk_run_now};
+                                               rxa_info_rs, rxa_info_bypass, chk_run_now};
       end
       chk_pipe_valid <= {chk_pipe_valid[ApplyStage-1:1], buf_go};
       chk_pipe[1] <= chk_ring[chk_rd_words%RingWords];
@@ -416,6 +426,15 @@ module cgf_buf_chk (
       chk_rec_run[chk_pipe[ApplyStage].slot] == chk_pipe[ApplyStage].run)
   else $error("cgf_buf: mask applied to a word outside the recorded decoded run of its slot");
 
+  // Every word leaves with the mode and bypass it was written with, also when two blocks in a
+  // row share slot tag 3
+  a_word_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_rs_word == (chk_pipe_valid[ApplyStage] && chk_pipe[ApplyStage].rs) &&
+      buf_rs_bypass == (chk_pipe_valid[ApplyStage] && chk_pipe[ApplyStage].bypass))
+  else $error("cgf_buf: word read with RS %b bypass %b, written with RS %b bypass %b", buf_rs_word,
+              buf_rs_bypass, chk_pipe[ApplyStage].rs, chk_pipe[ApplyStage].bypass);
+
   // A fetch meets an update only when the readout cut a running decode. The cut takes effect in
   // the cycle of buf_rd_start, which is also the cycle of the block's first row fetch, so that
   // cycle already counts as cut.
@@ -472,6 +491,8 @@ bind cgf_buf cgf_buf_chk u_cgf_buf_chk (
     .rxa_info_index  (rxa_info_index),
     .rxa_info_slot   (rxa_info_slot),
     .rxa_info_sync   (rxa_info_sync),
+    .rxa_info_rs     (rxa_info_rs),
+    .rxa_info_bypass (rxa_info_bypass),
     .rxa_par_valid   (rxa_par_valid),
     .rxa_par_index   (rxa_par_index),
     .rxa_par_slot    (rxa_par_slot),
@@ -502,6 +523,8 @@ bind cgf_buf cgf_buf_chk u_cgf_buf_chk (
     .buf_rd_start    (buf_rd_start),
     .buf_rd_slot     (buf_rd_slot),
     .buf_ro_apply    (u_readout.buf_ro_apply),
+    .buf_rs_word     (buf_rs_word),
+    .buf_rs_bypass   (buf_rs_bypass),
     .buf_out_valid   (buf_out_valid),
     .buf_out_sof     (buf_out_sof),
     .buf_out_err     (buf_out_err),
