@@ -377,9 +377,9 @@ cgf_buf
      - ``test-buf``
      - passing
    * - noslot-pair
-     - The third and fourth block starts both get no slot, so two blocks in a row carry tag 3, and their mode or bypass differs. The testbench drives the mode, previous mode and bypass of every word and sends the record of every frame row 85 cycles after its FEC word 3, as ``cgf_rs`` does. Its reference corrects each word of an RS block from the records of its own frame rows, in its own block's bypass, and flags the word when one of those rows was not RS decoded (rows 0 to 17 of the first RS block after super-FEC) or holds an uncorrectable codeword. The pair is RS with only the second block in bypass (seed 10), RS then super-FEC (seed 11), and super-FEC then RS (seed 12). In each run the record of the first block's frame row 31 comes after the second block's first words are written. Every word of both blocks must match, and the first block must carry corrections when it is in RS. The reduced build runs the bypass case (seed 13).
+     - The third and fourth block starts both get no slot, so two blocks in a row carry tag 3, and their mode or bypass differs. The testbench drives the mode, previous mode and bypass of every word and sends the record of every frame row 85 cycles after its FEC word 3, as ``cgf_rs`` does. Its reference corrects each word of an RS block from the records of its own frame rows, in its own block's bypass, and flags the word when one of those rows was not RS decoded (rows 0 to 17 of the first RS block after super-FEC) or holds an uncorrectable codeword. The pair is RS with only the second block in bypass (seed 10), RS then super-FEC (seed 11), and super-FEC then RS (seed 12). In each run the record of the first block's frame row 31 comes after the second block's first words are written. Every word of both blocks must match, and the first block must carry corrections when it is in RS. The reduced build runs the bypass case (seed 13). In every test of the buffer, the top and the regenerator, ``a_word_mode`` of ``cgf_buf_chk`` also compares the RS and bypass flags of each word at the readout with those it was written with, which the checker keeps in its own model of the ring.
      - ``test-buf``, ``test-buf-small``
-     - passing. Before the mode and bypass went with every word through the delay ring, the first block took the second one's. Seed 10 left the 1,091 corrected words of the first block as received. Seed 11 left 1,023 words uncorrected and flagged 1,669 that the records leave clear. Seed 12 applied the late record of frame row 31 to 38 words of the super-FEC block (words 1852 to 1909).
+     - passing. Before the mode and bypass went with every word through the delay ring, the first block took the second one's, and ``a_word_mode`` fired in the reduced run (seed 13). Seed 10 left the 1,091 corrected words of the first block as received. Seed 11 left 1,023 words uncorrected and flagged 1,669 that the records leave clear. Seed 12 applied the late record of frame row 31 to 38 words of the super-FEC block (words 1852 to 1909).
    * - ring-slip
      - The delay ring at the edge of the gearbox envelope. ``dv/unit/buf/ring_slip.py`` writes the ``rxa_first`` and ``rxa_info_valid`` of every cycle: bunched gaps, the words of one period 32 cycles late and those of the period 15 later 32 cycles early, and between them a slip that starts the frame four words early (skipping frame words 251 to 254). The line starts so that the reads before the late period end on the last word of a bank. ``tb_buf_ring`` (run by ``test-buf`` as ``test-buf-ring``) counts its own writes and paced reads and needs the trail to reach the 3,827 words that the generator counts. No delay bank may see a read and a write in one cycle, every word must come out unchanged with its flags, and the checker's ring assertions must hold. With banks of 1,912 words the same run fails at ``a_trail_max`` (3,827 words) with both ports in bank 0.
      - ``test-buf``
