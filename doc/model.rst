@@ -170,13 +170,15 @@ The same receive side also gives the words that the terminal build puts on ``m_a
    * - ``cgf_regen_follow(regen, on)``, ``cgf_regen_tx_request(regen, block, mode, lead)``
      - Transmit mode rules above. A request returns 1 while another waits or counts down or while the mode follows the receiver, and -1 for a mode or lead out of range
    * - ``cgf_regen_lof_frames(regen, frames)``, ``cgf_regen_align_status(regen, align)``
-     - LOF frame count of the aligner, and its state (in frame, in multiframe, shift, LOF, LOF seen, hunt hits)
+     - LOF frame count of the aligner, and its state (in frame, in multiframe, shift, LOF, LOF seen, hunt hits, and the frame word and MFAS count of the last raw word)
+   * - ``cgf_regen_bypass(regen, on)``
+     - Decoder bypass request. Every block start of the aligner takes the request as it stands when the block's frame word 0 is pushed, and the receive model decodes that block with it
    * - ``cgf_regen_hold(regen, tx_mode, rx_mode, rx_prev_mode)``, ``cgf_regen_rx_modes(regen, mode, prev_mode)``
      - Modes kept through a datapath reset alone, given to a new regenerator, and the receive mode and previous block mode of the block in progress. A frame begun at a block start counts as past that block start, as in the design, although the receive model takes the frame only when it ends
    * - ``cgf_regen_client_on(regen)``, ``cgf_regen_client_pop(regen, info, flags)``
      - Received info words as the terminal build outputs them, with the frame start, not-corrected, out-of-frame (first lane) and out-of-sync (any lane) flags in bits 0 to 3
    * - ``cgf_regen_client_pop_word(regen, info, word)``
-     - The same word with its receive block, its index in the block and the line word that completed its first lane, counted from the first word pushed, so a testbench can give it its ``CGF_D_RX`` cycle
+     - The same word with its receive block, its index in the block and the line word that completed its first lane, counted from the first word pushed, so a testbench can give it its ``CGF_D_RX`` cycle, and the number of bits in which it differs from the word as received
    * - ``cgf_regen_rx_block_info(regen, block, info)``
      - What became of a receive block once its words are out: the MFAS count of its first frame (-1 for a filler frame), its slot (-1 for none), its mode, whether its super-FEC decode reached its words, and the decoder's flag and corrected ones and zeros. Returns -1 before that
    * - ``cgf_regen_block_status(regen, block, status)``

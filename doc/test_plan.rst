@@ -526,6 +526,8 @@ The model's receiver counts blocks from the first line word on the link. Up to t
 
 The far-end tests (``+far_mfas``) take this one step further. Their line comes from a far end of its own (``dv/top/cgf_top_far.c``), which starts at a given MFAS, can lose frames and can be replaced on the line in mid-frame by a restarted far end at another frame phase and MFAS. The far end's first word is the first word the datapath takes after reset, and the regenerator model's receive side takes every word the datapath takes, so acquisition, slips, restarts and slot refusals all happen in the model too. Every ``m_axis`` word must come in the cycle the model gives it (``CGF_D_RX`` after the line word of its first lane), with the model's data, frame start and not-corrected flag, and with its ``m_axis_tuser[2]`` where the two readings agree. Every block result at the monitor that counts as decoded is compared with the next block the model decoded (corrected ones, corrected zeros and the flag), and every block the model decoded and read out must have one. OOF and OOM must be raised where the model's aligner leaves frame and multiframe, and UNCORR where a block it decoded stays uncorrectable. Each run prints what became of every receive block in the model (first MFAS, slot, decoded or not) and fails unless its stimulus did what the test needs, such as a block start with no slot.
 
+The far end can also hold RS from its frame 0 (``+far_fec=1``) and ask for a mode change with a lead at one of its blocks (``+far_request``), and it can lose frames at two places on the line (``+far_drop``, ``+far_drop_b``). ``FEC_CTRL.BYPASS`` can be written a given number of cycles after the block starts of two MFAS counts of the model's aligner (``+bypass_mfas``), and the model's aligner gives every block start the bypass of the last ``FEC_CTRL`` write completed before it. The design takes its bypass a few cycles after the line word, so a write within 16 cycles of a block start fails the run. The RS counters are not compared in these runs, because the model also RS decodes the frame rows that arrive out of multiframe and the filler frames of a block whose count jumped.
+
 The model decodes with its default reverting rules, as the RTL does (``+reverting=0`` selects plain decoding for a comparison run). ``sts_flip_oob`` must stay low in every run. A test with a case file first decodes the case alone in the model and fails if the case no longer shows the reverting events it was built for, so a change of the rules cannot leave a test that checks nothing. ``make top-cases`` rebuilds the generated reverting case files (``top_revert_full_group.txt``, ``top_revert_turnover.txt``, ``top_revert_veto.txt``, and ``revert_distinct_group.txt``, which ``test-rvt`` runs) with ``dv/top/cgf_top_build_cases.c`` and prints their events.
 
 .. list-table::
@@ -712,6 +714,14 @@ The model decodes with its default reverting rules, as the RTL does (``+revertin
      - A far end from MFAS 5 at a bit offset drawn once per seed (333, 470 and 95), errors at 1.5e-3 from frame 3 and clean FAS, loses its frames 15 to 17. The block of MFAS 8 (far-end frames 3 to 10) arrives whole and is decoded, the count sees five mismatches and takes the received MFAS 27 where far-end frame 22 arrives, and the next frames carry frame rows 12 to 17 under that block's slot. A ``pm_tick`` comes 1,161 cycles after word 1911 of that block leaves ``m_axis``, and ``PM_ONES``, ``PM_ZEROS``, ``PM_BLOCKS`` and ``PM_UNCORR`` read after it must hold the model's corrected ones and zeros of that block (its flips split by received value after descrambling), one block and no uncorrectable block. The block must be the first one decoded, and the model must leave multiframe.
      - ``test-top`` (``jump-pm-2``, ``-3`` and ``-4``)
      - passing, 14 CPU s each. On the RTL before the parity store was sealed ``jump-pm-2`` read 744 and 812 against 746 and 810, and ``jump-pm-3`` 741 and 785 against 740 and 786, with every word right. ``jump-pm-4`` passed there too.
+   * - noslot-bypass
+     - A far end in RS from its frame of MFAS 7 (spread gaps, bit offset 229, errors at 2e-3 from frame 3 and clean FAS) loses its frames of MFAS 25 to 27. The receiver joins RS at the block of MFAS 16 on the d = 63 vote of the block of MFAS 8. The block of MFAS 24 starts at line word 4,336, before slot 0 of the first block start (line word 0) is free again, and the count takes the received 32 at the fifth mismatch, at line word 5,611, so both block starts get no slot. ``FEC_CTRL`` is written to 0x00012000 200 cycles after the block start of MFAS 24 and back to 0x00002000 200 cycles after the one of MFAS 32, so only the block of MFAS 32 is in bypass. Besides the checks of every word, the block of MFAS 24 (five frames, counted 24 to 28) must be an RS block after an RS block out of bypass in the model, with every word out and equal to the model and at least one word that the model corrects, and the block of MFAS 32 must be in bypass in the model with RS codewords corrected and none of those corrections in its words. So the test cannot pass with both blocks in bypass or neither.
+     - ``test-top``
+     - failing on the RTL before the mode and bypass went with every word (seed 71): the block of MFAS 24 left with the bypass of the block after it. 753 of its 1,195 words differed from the model, which are all the words that the model corrects, and 502 of them had ``m_axis_tuser[1]`` low. Every word of the block of MFAS 32 equalled the model. 17 CPU s.
+   * - noslot-mode
+     - The line of ``noslot-bypass`` at bit offset 401 and without the bypass writes. The far end asks at its block 4 for super-FEC with a lead of 32, and its 256 frames from MFAS 17 on never reach the line. The MFAS goes on unbroken there, so the receiver votes d = 2 in the block of MFAS 16 and d = 1 in the block of MFAS 24, and the block of MFAS 32 is its first super-FEC block. The receive mode therefore changes between the two blocks without a slot. The same checks apply, with the block of MFAS 32 in super-FEC and out of bypass.
+     - ``test-top``
+     - failing on the RTL before the mode and bypass went with every word (seed 72): the block of MFAS 24 left as a super-FEC block without a slot, raw and flagged. 1,066 of its 1,195 words differed from the model, all flagged, and none of the 755 words that the model corrects left corrected. 15 CPU s.
    * - Threshold run
      - 2,000 seeded blocks at 3.76e-3 at a seeded random placement, with ``cgf_rvt`` and the model's default reverting rules: no residual error, output and info-bit flip count equal to the model's, block latency identical on every block. Measured on b2dea83 in six parts side by side (71 CPU minutes): 0 residual, 0 flagged, 7,360,694 info-bit flips in both, block latency 1,334 on every block.
      - ``top-2000`` (outside CI)

@@ -243,6 +243,8 @@ typedef struct {
   int lof;
   int lof_seen;
   long hits;
+  int frame_word;
+  int mfas;
 } cgf_regen_align;
 
 cgf_regen *cgf_regen_new(int reverting, int iterations);
@@ -258,6 +260,7 @@ void cgf_regen_follow(cgf_regen *regen, int on);
 void cgf_regen_lof_frames(cgf_regen *regen, int frames);
 void cgf_regen_hold(cgf_regen *regen, int tx_mode, int rx_mode, int rx_prev_mode);
 void cgf_regen_rx_modes(const cgf_regen *regen, int *mode, int *prev_mode);
+void cgf_regen_bypass(cgf_regen *regen, int on);
 int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead);
 int cgf_regen_block_status(const cgf_regen *regen, long block, cgf_regen_block *status);
 void cgf_regen_align_status(const cgf_regen *regen, cgf_regen_align *align);
@@ -266,13 +269,14 @@ void cgf_regen_align_status(const cgf_regen *regen, cgf_regen_align *align);
 void cgf_regen_client_on(cgf_regen *regen);
 int cgf_regen_client_pop(cgf_regen *regen, uint8_t *info_word, int *flags);
 
-/* The same word with its receive block, its index there, and the line word that completed its first
-   lane, counted from the first word pushed */
+/* The same word with its receive block, its index there, the line word that completed its first lane,
+   counted from the first word pushed, and the bits in which it differs from the word as received */
 typedef struct {
   int flags;
   int index;
   long block;
   long line;
+  int fixed;
 } cgf_regen_client_word;
 
 int cgf_regen_client_pop_word(cgf_regen *regen, uint8_t *info_word, cgf_regen_client_word *word);

@@ -176,8 +176,12 @@ struct cgf_regen {
   int frame_len;
   int frame_mfas;
   int frame_slot;
+  int frame_bypass;
   long frame_line;
   long words;
+
+  /* decoder bypass request, taken at every block start of the aligner */
+  int bypass;
 
   /* block slots in rotation, each given again only when it has been free for long enough */
   long slot_given[3];
@@ -289,6 +293,8 @@ void cgf_regen_rx_modes(const cgf_regen *regen, int *mode, int *prev_mode) {
   *prev_mode = status.prev_mode;
 }
 
+void cgf_regen_bypass(cgf_regen *regen, int on) { regen->bypass = on != 0; }
+
 /* Returns 1 when a change is already waiting or pending or the mode follows the receiver, -1 for a mode or
    lead out of range */
 int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead) {
@@ -313,6 +319,8 @@ void cgf_regen_align_status(const cgf_regen *regen, cgf_regen_align *align) {
   align->lof = regen->lof;
   align->lof_seen = regen->lof_seen;
   align->hits = regen->hits;
+  align->frame_word = regen->fw;
+  align->mfas = regen->mfas_count;
 }
 
 static void ensure_status(cgf_regen *regen, long block) {
@@ -525,6 +533,8 @@ static void queue_client(cgf_regen *regen, const rx_record *rec, int keep, int f
     meta.index = n;
     meta.block = rec->serial / CGF_BLK_FRAMES;
     meta.line = rec->line + info_lane_word(4 * i);
+    meta.fixed = 0;
+    for (k = 0; k < CGF_WORD_BYTES; k++) meta.fixed += __builtin_popcount((unsigned)(word[k] ^ rec->raw[i][k]));
     client_push(&regen->client, word, &meta);
   }
 }
@@ -688,7 +698,10 @@ static void finish_frame(cgf_regen *regen) {
 
   /* the receiver votes only on frames that arrived in frame and in multiframe */
   if (!regen->frame_sync[0]) regen->frame[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
-  if (serial % CGF_BLK_FRAMES == 0) cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
+  if (serial % CGF_BLK_FRAMES == 0) {
+    cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
+    cgf_rx_bypass(regen->rx, regen->frame_bypass);
+  }
   for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, regen->frame + (long)s * CGF_WORD_BYTES);
   drain(regen);
 }
@@ -711,6 +724,7 @@ static void take_word(cgf_regen *regen, const uint8_t *aligned, int sync, int in
     regen->frame_mfas = mfas;
     regen->frame_line = regen->words;
     regen->frame_slot = (mfas & (CGF_BLK_FRAMES - 1)) == 0 ? slot_start(regen) : NO_SLOT;
+    regen->frame_bypass = regen->bypass;
   }
   memcpy(regen->frame + (long)fw * CGF_WORD_BYTES, aligned, CGF_WORD_BYTES);
   regen->frame_sync[fw] = (uint8_t)(sync != 0);

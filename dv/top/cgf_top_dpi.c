@@ -112,9 +112,10 @@ int cgf_top_align_pop(void *handle, svBitVecVal *data, svBit *sof, svBit *uncorr
   return 1;
 }
 
-/* The same words with their receive block, their index there and the line word of their first lane,
-   counted from the first word pushed */
-int cgf_top_align_pop_word(void *handle, svBitVecVal *data, int *flags, int *index, int *block, long long *line) {
+/* The same words with their receive block, their index there, the line word of their first lane,
+   counted from the first word pushed, and the bits the corrections changed */
+int cgf_top_align_pop_word(void *handle, svBitVecVal *data, int *flags, int *index, int *block, long long *line,
+                           int *fixed) {
   uint8_t word[CGF_WORD_BYTES];
   cgf_regen_client_word meta;
   if (!cgf_regen_client_pop_word((cgf_regen *)handle, word, &meta)) return 0;
@@ -123,6 +124,7 @@ int cgf_top_align_pop_word(void *handle, svBitVecVal *data, int *flags, int *ind
   *index = meta.index;
   *block = (int)meta.block;
   *line = meta.line;
+  *fixed = meta.fixed;
   return 1;
 }
 
@@ -140,14 +142,33 @@ int cgf_top_align_block(void *handle, int block, int *first_mfas, int *slot, int
   return 0;
 }
 
-/* Aligner state after the last word pushed */
-void cgf_top_align_state(void *handle, int *in_frame, int *in_mf, int *shift, int *hits) {
+/* Mode, previous mode, bypass and RS codeword counts of a started receive block, -1 before its start */
+int cgf_top_align_rx_block(void *handle, int block, int *mode, int *prev_mode, int *bypass, int *rs_corrected,
+                           int *rs_uncorr) {
+  cgf_rx_block status;
+  if (cgf_rx_block_status(cgf_regen_rx((cgf_regen *)handle), block, &status)) return -1;
+  *mode = status.mode;
+  *prev_mode = status.prev_mode;
+  *bypass = status.bypass;
+  *rs_corrected = status.rs_corrected;
+  *rs_uncorr = status.rs_uncorr;
+  return 0;
+}
+
+/* Bypass request for the next block start of the aligner */
+void cgf_top_align_bypass(void *handle, int on) { cgf_regen_bypass((cgf_regen *)handle, on); }
+
+/* Aligner state after the last word pushed, with that word's frame word and MFAS count */
+void cgf_top_align_state(void *handle, int *in_frame, int *in_mf, int *shift, int *hits, int *frame_word,
+                         int *mfas) {
   cgf_regen_align align;
   cgf_regen_align_status((const cgf_regen *)handle, &align);
   *in_frame = align.in_frame;
   *in_mf = align.in_mf;
   *shift = align.shift;
   *hits = (int)align.hits;
+  *frame_word = align.frame_word;
+  *mfas = align.mfas;
 }
 
 /* Line bit of array position (row, col), counted from the first bit of the block's first frame */

@@ -10,17 +10,23 @@ extern "C" {
 #endif
 
 #define FAR_ENDS 5
+#define FAR_DROPS 4
 #define WORD_BITS 512
 #define FRAME_BITS ((long long)CGF_FRAME_WORDS * WORD_BITS)
 
-/* One far end: its transmitter, and the two stream words the line reads from */
+/* One far end: its transmitter, its mode request, and the two stream words the line reads from */
 typedef struct {
   cgf_tx *tx;
   uint64_t rng;
   long slot;
   long produced;
-  long drop_at;
-  long drop_words;
+  long request_slot;
+  int request_mode;
+  int request_lead;
+  int drops;
+  int next_drop;
+  long drop_at[FAR_DROPS];
+  long drop_words[FAR_DROPS];
   long base;
   uint8_t word[2][CGF_WORD_BYTES];
 } far_end;
@@ -51,6 +57,7 @@ static void stream_word(far_end *end, uint8_t *word) {
       uint64_t r = splitmix(&end->rng);
       memcpy(info + k, &r, 8);
     }
+    if (end->slot == end->request_slot) cgf_tx_request(end->tx, end->request_mode, end->request_lead);
     cgf_tx_push(end->tx, info, end->slot % CGF_FRAME_INFO_WORDS == 0);
     end->slot++;
   }
@@ -58,22 +65,29 @@ static void stream_word(far_end *end, uint8_t *word) {
 
 /* Stream word after the frames lost on the line */
 static void next_word(far_end *end, uint8_t *word) {
-  if (end->drop_words > 0 && end->produced == end->drop_at) {
+  if (end->next_drop < end->drops && end->produced == end->drop_at[end->next_drop]) {
     long n;
-    for (n = 0; n < end->drop_words; n++) stream_word(end, word);
-    end->drop_words = 0;
+    for (n = 0; n < end->drop_words[end->next_drop]; n++) stream_word(end, word);
+    end->next_drop++;
   }
   stream_word(end, word);
   end->produced++;
 }
 
-static void end_start(far_end *end, uint64_t seed, int index, int mfas) {
+/* A far end whose first frame on the line is its frame `frames`. It holds `mode` from its frame 0 and,
+   with a lead, asks for request_mode at its block request_block. */
+static void end_start(far_end *end, uint64_t seed, int index, long frames, int mode, long request_block,
+                      int request_mode, int request_lead) {
   uint8_t word[CGF_WORD_BYTES];
   long n;
   memset(end, 0, sizeof(*end));
   end->tx = cgf_tx_new();
   end->rng = seed * 0x2545f4914f6cdd1dull + (uint64_t)index;
-  for (n = 0; n < (long)mfas * CGF_FRAME_WORDS; n++) stream_word(end, word);
+  end->request_slot = request_lead > 0 ? request_block * CGF_BLK_INFO_WORDS : -1;
+  end->request_mode = request_mode;
+  end->request_lead = request_lead;
+  cgf_tx_hold(end->tx, mode);
+  for (n = 0; n < frames * CGF_FRAME_WORDS; n++) stream_word(end, word);
   next_word(end, end->word[0]);
   next_word(end, end->word[1]);
 }
@@ -89,15 +103,25 @@ static int end_bit(far_end *end, long long bit) {
   return (end->word[index - end->base][at >> 3] >> (7 - (at & 7))) & 1;
 }
 
-/* Far end 0 from MFAS mfas, its frame 0 at line bit 0 */
-void *cgf_top_far_new(long long seed, int mfas) {
-  far_line *line = (far_line *)calloc(1, sizeof(*line));
+/* Far end 0 from its frame `frame` (MFAS frame mod 256), that frame at line bit 0. It holds `mode` from
+   its frame 0, and a positive lead asks for request_mode at its block request_block with that lead. */
+void *cgf_top_far_new_fec(long long seed, int frame, int mode, int request_block, int request_mode,
+                          int request_lead) {
+  far_line *line;
+  if (frame < 0 || mode < CGF_MODE_SFEC || mode > CGF_MODE_RS || (request_lead > 0 && request_block < 0))
+    return NULL;
+  line = (far_line *)calloc(1, sizeof(*line));
   if (!line) abort();
   cgf_init();
   line->seed = (uint64_t)seed;
-  end_start(&line->end[0], line->seed, 0, mfas & 0xff);
+  end_start(&line->end[0], line->seed, 0, frame, mode, request_block, request_mode, request_lead);
   line->count = 1;
   return line;
+}
+
+/* Far end 0 in super-FEC from MFAS mfas, its frame 0 at line bit 0 */
+void *cgf_top_far_new(long long seed, int mfas) {
+  return cgf_top_far_new_fec(seed, mfas & 0xff, CGF_MODE_SFEC, -1, 0, 0);
 }
 
 void cgf_top_far_free(void *handle) {
@@ -108,14 +132,17 @@ void cgf_top_far_free(void *handle) {
   free(line);
 }
 
-/* The frames of the first far end from its frame first on, counted from its frame at line bit 0, never
-   reach the line, and its later frames take their places */
+/* The frames of the first far end from its frame first on, counted on the line from its frame at line
+   bit 0, never reach the line, and its later frames take their places. Drops are given in line order. */
 int cgf_top_far_drop(void *handle, int first, int frames) {
   far_line *line = (far_line *)handle;
   far_end *end = &line->end[0];
-  if (line->count != 1 || first < 1 || frames < 1 || (long)first * CGF_FRAME_WORDS < end->produced) return -1;
-  end->drop_at = (long)first * CGF_FRAME_WORDS;
-  end->drop_words = (long)frames * CGF_FRAME_WORDS;
+  long at = (long)first * CGF_FRAME_WORDS;
+  if (line->count != 1 || end->drops == FAR_DROPS || first < 1 || frames < 1 || at < end->produced) return -1;
+  if (end->drops > 0 && at <= end->drop_at[end->drops - 1]) return -1;
+  end->drop_at[end->drops] = at;
+  end->drop_words[end->drops] = (long)frames * CGF_FRAME_WORDS;
+  end->drops++;
   return 0;
 }
 
@@ -131,7 +158,7 @@ int cgf_top_far_restart(void *handle, int frame, int bit, int mfas, int phase) {
   line->phase += phase;
   line->from[k] = frame_start + bit;
   line->start[k] = line->phase + (long long)(frame - 1) * FRAME_BITS;
-  end_start(&line->end[k], line->seed, k, (mfas + 255) & 0xff);
+  end_start(&line->end[k], line->seed, k, (mfas + 255) & 0xff, CGF_MODE_SFEC, -1, 0, 0);
   line->count = k + 1;
   return 0;
 }

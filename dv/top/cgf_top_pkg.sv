@@ -64,6 +64,14 @@ package cgf_top_pkg;
     input longint seed,
     input int mfas
   );
+  import "DPI-C" function chandle cgf_top_far_new_fec(
+    input longint seed,
+    input int frame,
+    input int mode,
+    input int request_block,
+    input int request_mode,
+    input int request_lead
+  );
   import "DPI-C" function void cgf_top_far_free(input chandle source);
   import "DPI-C" function int cgf_top_far_drop(
     input chandle source,
@@ -90,7 +98,8 @@ package cgf_top_pkg;
     output int flags,
     output int index,
     output int block,
-    output longint line
+    output longint line,
+    output int fixed
   );
   import "DPI-C" function int cgf_top_align_block(
     input chandle align,
@@ -107,7 +116,22 @@ package cgf_top_pkg;
     output int in_frame,
     output int in_mf,
     output int shift,
-    output int hits
+    output int hits,
+    output int frame_word,
+    output int mfas
+  );
+  import "DPI-C" function int cgf_top_align_rx_block(
+    input chandle align,
+    input int block,
+    output int mode,
+    output int prev_mode,
+    output int bypass,
+    output int rs_corrected,
+    output int rs_uncorr
+  );
+  import "DPI-C" function void cgf_top_align_bypass(
+    input chandle align,
+    input int on
   );
 
   // Reverting events of a directed case in the reference decoder (cgf_top_case.c)

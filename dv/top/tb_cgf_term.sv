@@ -1177,6 +1177,7 @@ module tb_cgf_term;
     int block;
     longint line;
     longint due;
+    int fixed;
   } line_word_t;
 
   typedef struct {
@@ -1195,6 +1196,13 @@ module tb_cgf_term;
   chandle line_rx = null;
   int far_drop_frame = -1;
   int far_drop_count = 0;
+  int far_drop_b_frame = -1;
+  int far_drop_b_count = 0;
+  // FEC mode of the far end from its frame 0, and a change it asks for at one of its blocks
+  int far_fec = 0;
+  int far_request_block = -1;
+  int far_request_mode = 0;
+  int far_request_lead = 0;
   int restart_frame[4] = '{-1, -1, -1, -1};
   int restart_bit[4];
   int restart_mfas[4];
@@ -1241,6 +1249,31 @@ module tb_cgf_term;
   bit line_tick_done = 1'b0;
   localparam int LINE_TICK_REGS[4] = '{'h100, 'h104, 'h108, 'h10C};
 
+  // FEC_CTRL.BYPASS set bypass_after cycles after the block start of MFAS bypass_on and cleared as long
+  // after the one of MFAS bypass_off. The model's aligner takes the bypass of the last FEC_CTRL write done
+  // at every block start. The design takes it a few cycles later, so no write may land within
+  // BYPASS_GUARD cycles of a block start.
+  localparam int BYPASS_GUARD = 16;
+  int bypass_on_mfas = -1;
+  int bypass_off_mfas = -1;
+  int bypass_after = 200;
+  longint bypass_set_at = -1;
+  longint bypass_clear_at = -1;
+  bit line_bypass = 1'b0;
+  longint line_starts[$];
+  longint fec_ctrl_done[$];
+  int line_block_model_words[int];
+  int line_block_fixed[int];
+  int line_block_fixed_equal[int];
+  int line_block_bad_unflagged[int];
+
+  // Two blocks in a row without a slot, from the one of MFAS noslot_mfas. The first must be an RS block
+  // after an RS block, out of bypass, with words the model corrects. The second must be in noslot_mode
+  // and noslot_bypass.
+  int noslot_mfas = -1;
+  int noslot_mode = -1;
+  int noslot_bypass = -1;
+
   task automatic line_args();
     string text;
     string names[4] = '{"far_restart_a=%s", "far_restart_b=%s", "far_restart_c=%s", "far_restart_d=%s"};
@@ -1248,6 +1281,17 @@ module tb_cgf_term;
     if (!line_check) return;
     if ($value$plusargs("far_drop=%s", text) && $sscanf(text, "%d,%d", far_drop_frame, far_drop_count) != 2)
       $fatal(1, "FAIL: far_drop %s is not frame,frames", text);
+    if ($value$plusargs("far_drop_b=%s", text) && $sscanf(text, "%d,%d", far_drop_b_frame, far_drop_b_count) != 2)
+      $fatal(1, "FAIL: far_drop_b %s is not frame,frames", text);
+    void'($value$plusargs("far_fec=%d", far_fec));
+    if ($value$plusargs("far_request=%s", text) &&
+        $sscanf(text, "%d,%d,%d", far_request_block, far_request_mode, far_request_lead) != 3)
+      $fatal(1, "FAIL: far_request %s is not block,mode,lead", text);
+    if ($value$plusargs("bypass_mfas=%s", text) && $sscanf(text, "%d,%d", bypass_on_mfas, bypass_off_mfas) != 2)
+      $fatal(1, "FAIL: bypass_mfas %s is not on,off", text);
+    void'($value$plusargs("bypass_after=%d", bypass_after));
+    if ($value$plusargs("noslot_pair=%s", text) && $sscanf(text, "%d,%d,%d", noslot_mfas, noslot_mode, noslot_bypass) != 3)
+      $fatal(1, "FAIL: noslot_pair %s is not mfas,mode,bypass", text);
     foreach (names[i])
       if ($value$plusargs(names[i], text)) begin
         if ($sscanf(text, "%d,%d,%d,%d", restart_frame[i], restart_bit[i], restart_mfas[i], restart_phase[i]) != 4)
@@ -1265,20 +1309,34 @@ module tb_cgf_term;
     if (line_frames <= 0) $fatal(1, "FAIL: the line mode needs +line_frames");
     if (drop_word >= 0 || restart_block >= 0 || reset_word >= 0 || preset_word >= 0 || line_loop || client_loop ||
         far_rs || commit_block[0] >= 0 || pm_check || lof_block >= 0 || jitter > 0 || pause_block[0] >= 0)
-      $fatal(1, "FAIL: the line mode runs a far end in super-FEC alone");
+      $fatal(1, "FAIL: the line mode runs its own far end alone");
     if (clean_fas && restarts > 0) $fatal(1, "FAIL: clean_fas keeps the FAS of the first far end only");
+    if (far_drop_b_count > 0 && far_drop_count == 0) $fatal(1, "FAIL: far_drop_b needs far_drop");
+    if (bypass_on_mfas >= 0 && bypass_after < 2 * BYPASS_GUARD)
+      $fatal(1, "FAIL: bypass_after %0d too near the block start", bypass_after);
+    // FEC_CTRL keeps its reset value (LEAD 32) up to the bypass writes
+    if (bypass_on_mfas >= 0) cfg_fec_lead = 6'd32;
     if (!$test$plusargs("watchdog="))
       watchdog = (line_frames + 40) * CGF_FRAME_WORDS * CGF_GB_PERIOD / CGF_GB_WORDS + 2 * CGF_D_RX;
     if (line_tick_delay >= 0) begin
       int_event(4, 0, NEVER, 1'b0);
       int_event(5, 0, NEVER, 1'b0);
     end
+    // The receive mode follows the far end here, and RS frame rows count uncorrectable codewords
+    if (far_fec != 0 || far_request_lead > 0) begin
+      int_event(10, 0, NEVER, 1'b0);
+      int_event(11, 0, NEVER, 1'b0);
+    end
   endtask
 
   task automatic line_start();
-    far_line_h = cgf_top_far_new(seed + 404, far_mfas);
+    far_line_h = cgf_top_far_new_fec(seed + 404, far_mfas, far_fec, far_request_block, far_request_mode,
+                                     far_request_lead);
+    if (far_line_h == null) $fatal(1, "FAIL: far end from frame %0d in mode %0d refused", far_mfas, far_fec);
     if (far_drop_count > 0 && cgf_top_far_drop(far_line_h, far_drop_frame, far_drop_count) != 0)
       $fatal(1, "FAIL: far-end drop %0d,%0d refused", far_drop_frame, far_drop_count);
+    if (far_drop_b_count > 0 && cgf_top_far_drop(far_line_h, far_drop_b_frame, far_drop_b_count) != 0)
+      $fatal(1, "FAIL: far-end drop %0d,%0d refused", far_drop_b_frame, far_drop_b_count);
     for (int i = 0; i < restarts; i++)
       if (cgf_top_far_restart(far_line_h, restart_frame[i], restart_bit[i], restart_mfas[i], restart_phase[i]) != 0)
         $fatal(1, "FAIL: far-end restart %0d refused", i);
@@ -1310,14 +1368,19 @@ module tb_cgf_term;
     int in_mf;
     int shift;
     int hits;
+    int frame_word;
+    int mfas;
     bit [511:0] data;
     int flags;
     int index;
     int block;
     longint line;
+    int fixed;
     line_cycle[line_words] = at;
+    cgf_top_align_bypass(line_rx, line_bypass);
     void'(cgf_top_align_push(line_rx, word, in_frame, in_mf));
-    cgf_top_align_state(line_rx, in_frame, in_mf, shift, hits);
+    cgf_top_align_state(line_rx, in_frame, in_mf, shift, hits, frame_word, mfas);
+    if (frame_word == 0 && mfas % CGF_BLK_FRAMES == 0) line_block_start(at + CGF_RXA_LAT, mfas, line_words);
     // The status follows its line word by CGF_RXA_LAT, and the register side takes a few cycles more
     if (line_in_frame && in_frame == 0) begin
       line_frame_losses++;
@@ -1332,7 +1395,7 @@ module tb_cgf_term;
     line_hits = hits;
     line_words++;
 
-    while (cgf_top_align_pop_word(line_rx, data, flags, index, block, line) != 0) begin
+    while (cgf_top_align_pop_word(line_rx, data, flags, index, block, line, fixed) != 0) begin
       line_word_t e;
       if (!line_cycle.exists(line)) $fatal(1, "FAIL: model word from line word %0d, which is not kept", line);
       e.data = data;
@@ -1340,6 +1403,9 @@ module tb_cgf_term;
       e.index = index;
       e.block = block;
       e.line = line;
+      e.fixed = fixed;
+      if (line_block_model_words.exists(block)) line_block_model_words[block]++;
+      else line_block_model_words[block] = 1;
       e.due = line_cycle[line] + CGF_D_RX;
       if (e.due <= line_last_due) fail($sformatf("model words out of order at line word %0d", line), 1'b1);
       line_last_due = e.due;
@@ -1377,6 +1443,35 @@ module tb_cgf_term;
     end
   endtask
 
+  // A block start of the model's aligner, at the cycle the design's aligner gives it
+  task automatic line_block_start(input longint at, input int mfas, input longint word);
+    foreach (fec_ctrl_done[i])
+      if (fec_ctrl_done[i] > at - BYPASS_GUARD && fec_ctrl_done[i] < at + BYPASS_GUARD)
+        fail($sformatf("FEC_CTRL written in cycle %0d, too near the block start of MFAS %0d in cycle %0d",
+                       fec_ctrl_done[i], mfas, at), 1'b1);
+    line_starts.push_back(at);
+    if (mfas == bypass_on_mfas && bypass_set_at < 0) bypass_set_at = at + bypass_after;
+    else if (mfas == bypass_off_mfas && bypass_set_at >= 0 && bypass_clear_at < 0) bypass_clear_at = at + bypass_after;
+    else return;
+    $display("%s block start of MFAS %0d at line word %0d in cycle %0d", test_name, mfas, word, at);
+  endtask
+
+  task automatic line_bypass_step();
+    if (cycle == bypass_set_at) cfg_fec_bypass <= 1'b1;
+    if (cycle == bypass_clear_at) cfg_fec_bypass <= 1'b0;
+  endtask
+
+  task automatic line_fec_ctrl_written(input bit bypass);
+    if (!line_check) return;
+    foreach (line_starts[i])
+      if (line_starts[i] > cycle - BYPASS_GUARD && line_starts[i] < cycle + BYPASS_GUARD)
+        fail($sformatf("FEC_CTRL written in cycle %0d, too near the block start in cycle %0d", cycle, line_starts[i]),
+             1'b1);
+    fec_ctrl_done.push_back(cycle);
+    line_bypass = bypass;
+    if (bypass_on_mfas >= 0) $display("%s FEC_CTRL.BYPASS %0b written in cycle %0d", test_name, bypass, cycle);
+  endtask
+
   function automatic int line_pm_find(input int block);
     foreach (line_pm_exp[i]) if (line_pm_exp[i].block == block) return i;
     return -1;
@@ -1408,8 +1503,18 @@ module tb_cgf_term;
       line_block_flagged[e.block]++;
       line_flagged++;
     end
+    if (e.fixed > 0) begin
+      if (line_block_fixed.exists(e.block)) line_block_fixed[e.block]++;
+      else line_block_fixed[e.block] = 1;
+      if (!line_block_fixed_equal.exists(e.block)) line_block_fixed_equal[e.block] = 0;
+      if (m_axis_tdata == e.data) line_block_fixed_equal[e.block]++;
+    end
     if (m_axis_tuser[0] != e.flags[0] || m_axis_tdata != e.data || m_axis_tuser[1] != e.flags[1]) begin
       line_block_bad[e.block]++;
+      if (!m_axis_tuser[1]) begin
+        if (line_block_bad_unflagged.exists(e.block)) line_block_bad_unflagged[e.block]++;
+        else line_block_bad_unflagged[e.block] = 1;
+      end
       fail($sformatf(
            "info word %0d of model block %0d: frame start %0b flag %0b (model %0b %0b), %0d bits differ from the model",
            e.index, e.block, m_axis_tuser[0], m_axis_tuser[1], e.flags[0], e.flags[1],
@@ -1526,6 +1631,61 @@ module tb_cgf_term;
       fail($sformatf("first decoded block not the one of MFAS %0d", expect_first_mfas), 1'b1);
     if (far_drop_count > 0 && line_mf_losses == 0) fail("the model never left multiframe, so the MFAS did not jump", 1'b1);
     if (line_tick_delay >= 0 && !line_tick_done) fail("PM registers not read after the tick", 1'b1);
+    if (bypass_on_mfas >= 0 && (bypass_set_at < 0 || bypass_clear_at < 0 || cycle <= bypass_clear_at))
+      fail($sformatf("bypass not set at MFAS %0d and cleared at MFAS %0d", bypass_on_mfas, bypass_off_mfas), 1'b1);
+    if (noslot_mfas >= 0) line_noslot_report();
+  endtask
+
+  // The pair of blocks without a slot, as the model received them and as they left m_axis
+  task automatic line_noslot_report();
+    int first = -1;
+    int blocks[2];
+    foreach (line_block_mfas[b])
+      if (first < 0 && line_block_mfas[b] == noslot_mfas) first = b;
+    if (first < 0 || !line_block_mfas.exists(first + 1)) begin
+      fail($sformatf("no two blocks from the one of MFAS %0d in the model", noslot_mfas), 1'b1);
+      return;
+    end
+    blocks = '{first, first + 1};
+    foreach (blocks[k]) begin
+      int b = blocks[k];
+      int mode;
+      int prev_mode;
+      int bypass;
+      int rs_corrected;
+      int rs_uncorr;
+      int model_words = line_block_model_words.exists(b) ? line_block_model_words[b] : 0;
+      int words = line_block_words.exists(b) ? line_block_words[b] : 0;
+      int bad = line_block_bad.exists(b) ? line_block_bad[b] : 0;
+      int bad_unflagged = line_block_bad_unflagged.exists(b) ? line_block_bad_unflagged[b] : 0;
+      int fixed = line_block_fixed.exists(b) ? line_block_fixed[b] : 0;
+      int fixed_equal = line_block_fixed_equal.exists(b) ? line_block_fixed_equal[b] : 0;
+      if (cgf_top_align_rx_block(line_rx, b, mode, prev_mode, bypass, rs_corrected, rs_uncorr) != 0) begin
+        fail($sformatf("model block %0d not started", b), 1'b1);
+        continue;
+      end
+      $display("%s no slot: model block %0d of MFAS %0d, slot %0d, mode %0d after %0d, bypass %0d, %0d RS codewords corrected and %0d uncorrectable (filler frames included), %0d of %0d words out, %0d differ from the model (%0d of them unflagged), %0d corrected in the model and %0d of them equal",
+               test_name, b, line_block_mfas[b], line_block_slot[b], mode, prev_mode, bypass, rs_corrected, rs_uncorr,
+               words, model_words, bad, bad_unflagged, fixed, fixed_equal);
+      if (line_block_mfas[b] < 0 || line_block_slot[b] >= 0)
+        fail($sformatf("model block %0d of MFAS %0d got slot %0d", b, line_block_mfas[b], line_block_slot[b]), 1'b1);
+      if (model_words == 0 || words != model_words || bad != 0)
+        fail($sformatf("model block %0d of MFAS %0d: %0d of %0d words out, %0d differ from the model", b,
+                       line_block_mfas[b], words, model_words, bad), 1'b1);
+      if (k == 0 && (mode != 1 || prev_mode != 1 || bypass != 0 || fixed == 0))
+        fail($sformatf("model block %0d of MFAS %0d in mode %0d after %0d, bypass %0d, %0d words corrected, the test needs an RS block after an RS block out of bypass with corrected words",
+                       b, line_block_mfas[b], mode, prev_mode, bypass, fixed), 1'b1);
+      if (k == 0 && fixed_equal != fixed)
+        fail($sformatf("%0d of the %0d words that the model corrects in model block %0d of MFAS %0d left corrected", fixed_equal,
+                       fixed, b, line_block_mfas[b]), 1'b1);
+      if (k == 1 && (mode != noslot_mode || bypass != noslot_bypass))
+        fail($sformatf("model block %0d of MFAS %0d in mode %0d and bypass %0d, the test needs %0d and %0d", b,
+                       line_block_mfas[b], mode, bypass, noslot_mode, noslot_bypass), 1'b1);
+      // In bypass the RS corrections the model found must be left out of the words
+      if (k == 1 && noslot_bypass != 0 && (rs_corrected == 0 || fixed != 0))
+        fail($sformatf("model block %0d in bypass with %0d corrected codewords and %0d corrected words", b,
+                       rs_corrected, fixed), 1'b1);
+    end
   endtask
 
   // D_RX less the nominal span from word 0 to the last input word 3057 = 11 x 255 + 252, less 2J
@@ -2034,8 +2194,9 @@ module tb_cgf_term;
     fec_model_counts(last_block + 1, started - 1, tail_corrected, tail_uncorr);
     // The injector keeps hitting the blocks after the last one, so with it on the counters can only
     // be bounded by the blocks read out and the blocks the model has taken in
-    // After a receive MFAS jump the position model's counts are not those of the design's blocks
-    if (drop_word >= 0) begin
+    // After a receive MFAS jump the position model's counts are not those of the design's blocks, and
+    // the line mode's model counts the RS rows of frames out of sync and of filler frames too
+    if (drop_word >= 0 || (line_check && (far_fec != 0 || far_request_lead > 0))) begin
       $display("%s RS counters not compared after the MFAS jump", test_name);
     end else if ((tail_corrected != 0 || tail_uncorr != 0) && (cfg_inj_rand_en || cfg_inj_mask_en)) begin
       if (longint'(sts_rs_corrected) < corrected || longint'(sts_rs_corrected) > corrected + tail_corrected ||
@@ -2560,6 +2721,7 @@ module tb_cgf_term;
       if (pslverr && apb.op.write && apb.op.addr != REG_FEC_CMD)
         fail($sformatf("register write to 0x%03x refused", apb.op.addr));
       if (apb.op.write && apb.op.addr == REG_INT_STATUS) int_clear_bits(apb.op.data[INTS-1:0], cycle);
+      if (apb.op.write && apb.op.addr == REG_FEC_CTRL) line_fec_ctrl_written(apb.op.data[16]);
     end
     if (phase != APB_RESET && phase != APB_CUT) status_prev = status_now();
   endtask
@@ -3427,6 +3589,7 @@ module tb_cgf_term;
       end
 
       // Drive the next cycle
+      line_bypass_step();
       if (preset_level) apb_mirror();
       apb_step();
       loop_switch_step();

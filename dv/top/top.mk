@@ -238,6 +238,21 @@ TOP_ARGS_jump-pm-2 := +seed=2 +offset=333 $(TOP_JUMP_ARGS)
 TOP_ARGS_jump-pm-3 := +seed=3 +offset=470 $(TOP_JUMP_ARGS)
 TOP_ARGS_jump-pm-4 := +seed=4 +offset=95 $(TOP_JUMP_ARGS)
 TOP_TESTS += far-restart-1 far-restart-4 far-restart-14 four-restarts-1 jump-pm-2 jump-pm-3 jump-pm-4
+# Two block starts in a row without a slot. A far end in RS from its frame of MFAS 7 (errors at 2e-3 from
+# frame 3, clean FAS) loses its frames of MFAS 25 to 27. The receiver joins RS at MFAS 16, the block of
+# MFAS 24 starts at line word 4,336, within 6,000 words of the grant of slot 0 at line word 0, and the
+# count takes 32 at the fifth mismatch 1,275 words later, so both blocks are refused. In noslot-bypass
+# FEC_CTRL.BYPASS is set 200 cycles after the block start of MFAS 24 and cleared 200 cycles after the one
+# of MFAS 32, so only the second block is in bypass. In noslot-mode the far end asks at its block 4 for
+# super-FEC with a lead of 32, and 256 of its frames from MFAS 17 on are dropped, which the receiver cannot
+# see, so the block of MFAS 32 is its first super-FEC block. The block of MFAS 24 must leave RS corrected.
+TOP_NOSLOT_ARGS := +placement=spread +far_mfas=7 +far_fec=1 +line_ber=2e-3 +line_ber_frame=3 +clean_fas \
+	+line_frames=31 +expect_refused_min=2
+TOP_ARGS_noslot-bypass := +seed=71 +offset=229 $(TOP_NOSLOT_ARGS) +far_drop=18,3 +bypass_mfas=24,32 +bypass_after=200 \
+	+noslot_pair=24,1,1
+TOP_ARGS_noslot-mode := +seed=72 +offset=401 $(TOP_NOSLOT_ARGS) +far_request=4,0,32 +far_drop=10,256 \
+	+far_drop_b=18,3 +noslot_pair=24,0,0
+TOP_TESTS += noslot-bypass noslot-mode
 
 .PHONY: test-top top-2000 top-2000-above top-cases test-top-lof top-lof-full top-far-restart top-four-restarts
 
