@@ -256,6 +256,8 @@ int cgf_regen_pop_block(cgf_regen *regen, uint8_t *line_word, long *block);
 cgf_rx *cgf_regen_rx(cgf_regen *regen);
 void cgf_regen_follow(cgf_regen *regen, int on);
 void cgf_regen_lof_frames(cgf_regen *regen, int frames);
+/* bypass request, taken by the next receive block start */
+void cgf_regen_bypass(cgf_regen *regen, int on);
 void cgf_regen_hold(cgf_regen *regen, int tx_mode, int rx_mode, int rx_prev_mode);
 void cgf_regen_rx_modes(const cgf_regen *regen, int *mode, int *prev_mode);
 int cgf_regen_tx_request(cgf_regen *regen, long block, int mode, int lead);
@@ -278,12 +280,17 @@ typedef struct {
 int cgf_regen_client_pop_word(cgf_regen *regen, uint8_t *info_word, cgf_regen_client_word *word);
 
 /* A receive block once its words are out: MFAS count of its first frame (-1 for filler), the slot given
-   at that block start (-1 for none), its mode, and whether its super-FEC decode reached its words, with
-   the decoder's flag and corrected ones and zeros */
+   at that block start (-1 for none), its mode and bypass, its corrected RS codewords, and whether its
+   super-FEC decode reached its words, with the decoder's flag and corrected ones and zeros.
+   corrected_words counts the words in sync that leave other than received, once the block's frames have
+   gone on to the framer. */
 typedef struct {
   int first_mfas;
   int slot;
   int mode;
+  int bypass;
+  int rs_corrected;
+  long corrected_words;
   int decoded;
   int uncorr;
   long ones;

@@ -183,6 +183,10 @@ struct cgf_regen {
   long slot_given[3];
   long grants;
 
+  /* bypass request, and what the frame in progress took if it began at a block start */
+  int bypass;
+  int frame_bypass;
+
   /* receive model feed */
   long rx_frames;
   rx_record record[KEEP_FRAMES];
@@ -264,6 +268,8 @@ cgf_rx *cgf_regen_rx(cgf_regen *regen) { return regen->rx; }
 void cgf_regen_follow(cgf_regen *regen, int on) { regen->follow = on != 0; }
 
 void cgf_regen_lof_frames(cgf_regen *regen, int frames) { regen->lof_frames = frames; }
+
+void cgf_regen_bypass(cgf_regen *regen, int on) { regen->bypass = on != 0; }
 
 /* Modes kept through a datapath reset alone, given to a fresh regenerator */
 void cgf_regen_hold(cgf_regen *regen, int tx_mode, int rx_mode, int rx_prev_mode) {
@@ -549,6 +555,9 @@ static void note_block(cgf_regen *regen, long block, int complete) {
   info->first_mfas = first ? first->mfas : -1;
   info->slot = first ? first->start_slot : NO_SLOT;
   info->mode = status.mode;
+  info->bypass = status.bypass;
+  info->rs_corrected = status.rs_corrected;
+  info->corrected_words = 0;
   info->decoded = complete && status.mode != CGF_MODE_RS;
   info->uncorr = res.uncorr;
   info->ones = res.ones;
@@ -613,6 +622,9 @@ static void drain(cgf_regen *regen) {
       memset(words[i], 0xff, CGF_WORD_BYTES);
       ais++;
     }
+    for (i = 0; i < CGF_FRAME_INFO_WORDS; i++)
+      if (rec->word_sync[i] && memcmp(words[i], rec->raw[i], CGF_WORD_BYTES))
+        regen->rx_info[block].corrected_words++;
     if (regen->client_on) queue_client(regen, rec, keep, fi, rx_status.mode);
     tx_frame(regen, rec, words, regen->complete[keep], rx_status.mode, ais);
     for (i = 0; i < CGF_FRAME_ROWS && rx_status.mode == CGF_MODE_RS; i++) {
@@ -688,7 +700,12 @@ static void finish_frame(cgf_regen *regen) {
 
   /* the receiver votes only on frames that arrived in frame and in multiframe */
   if (!regen->frame_sync[0]) regen->frame[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
-  if (serial % CGF_BLK_FRAMES == 0) cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
+  /* Filler blocks have no block start in the design, so the receive model is given the bypass only
+     here, and a filler block keeps that of the last real block start. */
+  if (serial % CGF_BLK_FRAMES == 0) {
+    cgf_rx_bypass(regen->rx, regen->frame_bypass);
+    cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
+  }
   for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, regen->frame + (long)s * CGF_WORD_BYTES);
   drain(regen);
 }
@@ -711,6 +728,7 @@ static void take_word(cgf_regen *regen, const uint8_t *aligned, int sync, int in
     regen->frame_mfas = mfas;
     regen->frame_line = regen->words;
     regen->frame_slot = (mfas & (CGF_BLK_FRAMES - 1)) == 0 ? slot_start(regen) : NO_SLOT;
+    regen->frame_bypass = regen->bypass;
   }
   memcpy(regen->frame + (long)fw * CGF_WORD_BYTES, aligned, CGF_WORD_BYTES);
   regen->frame_sync[fw] = (uint8_t)(sync != 0);

@@ -47,6 +47,22 @@ int cgf_regen_dpi_lof(void *regen) {
   return align.lof_seen;
 }
 
+void cgf_regen_dpi_bypass(void *regen, int on) { cgf_regen_bypass((cgf_regen *)regen, on); }
+
+/* What the receive side did with a block whose words are out of the receive model, -1 before that */
+int cgf_regen_dpi_rx_block(void *regen, int block, int *first_mfas, int *slot, int *mode, int *bypass,
+                           int *rs_corrected, int *corrected_words) {
+  cgf_regen_rx_info info;
+  if (cgf_regen_rx_block_info((const cgf_regen *)regen, block, &info)) return -1;
+  *first_mfas = info.first_mfas;
+  *slot = info.slot;
+  *mode = info.mode;
+  *bypass = info.bypass;
+  *rs_corrected = info.rs_corrected;
+  *corrected_words = (int)info.corrected_words;
+  return 0;
+}
+
 void cgf_regen_dpi_hold(void *regen, int tx_mode, int rx_mode, int rx_prev_mode) {
   cgf_regen_hold((cgf_regen *)regen, tx_mode, rx_mode, rx_prev_mode);
 }

@@ -415,6 +415,76 @@ static void client_jump(void) {
   far_free(&fe);
 }
 
+/* Two blocks in a row without a slot in RS, the second in bypass. The far end runs RS from its frame with
+   MFAS 7, so the acquisition block takes slot 0 at line word 0 and the block at MFAS 24 finds it busy, and
+   it drops its frames 25 to 27, so the count takes 32 a frame early and that block start finds slot 0 busy
+   again. Bypass is set after the block start at MFAS 24 and cleared after the one at MFAS 32. Every word in
+   sync of the first block must equal the far end's, and the second must keep line errors. */
+static void noslot_bypass(void) {
+  far_end fe;
+  cgf_regen *regen = cgf_regen_new(CGF_RVT_ON, 7);
+  uint8_t line[CGF_WORD_BYTES];
+  uint8_t word[CGF_WORD_BYTES];
+  const long skip_words = 7 * CGF_FRAME_WORDS;
+  const long drop_at = 18 * CGF_FRAME_WORDS;
+  const long drop_words = 3 * CGF_FRAME_WORDS;
+  long in;
+  long compared[3] = {0, 0, 0};
+  long differ[3] = {0, 0, 0};
+  cgf_regen_rx_info info[2];
+  int found = 0;
+  long k;
+
+  memset(info, 0, sizeof(info));
+  far_new(&fe, 16, 8);
+  cgf_tx_hold(fe.far, CGF_MODE_RS);
+  cgf_regen_client_on(regen);
+  for (k = 0; k < skip_words; k++) far_line(&fe, line);
+  for (in = 0; in < 6 * BLOCK_WORDS; in++) {
+    cgf_regen_client_word meta;
+    if (in == BLOCK_WORDS) cgf_chan_set_pattern(fe.chan, 1, 16, 5.0e-4);
+    if (in == drop_at)
+      for (k = 0; k < drop_words; k++) far_line(&fe, line);
+    if (in == 4470) cgf_regen_bypass(regen, 1);
+    if (in == 5745) cgf_regen_bypass(regen, 0);
+    far_line(&fe, line);
+    if (in % CGF_FRAME_WORDS == 0) memcpy(line, "\xf6\xf6\xf6\x28\x28\x28", CGF_FAS_BYTES);
+    cgf_regen_push_raw(regen, line);
+    while (cgf_regen_pop(regen, line)) {
+    }
+
+    /* words in sync of the two blocks and of the blocks after them, against the far end */
+    while (cgf_regen_client_pop_word(regen, word, &meta)) {
+      cgf_regen_rx_info rx;
+      long far_line_word = meta.line + skip_words + (meta.line >= drop_at ? drop_words : 0);
+      long far_slot = far_line_word / CGF_FRAME_WORDS * CGF_FRAME_INFO_WORDS + meta.index % CGF_FRAME_INFO_WORDS;
+      int group;
+      CHECK(cgf_regen_rx_block_info(regen, meta.block, &rx) == 0, "noslot-bypass block %ld has no info", meta.block);
+      if (rx.first_mfas == 24 || rx.first_mfas == 32) info[rx.first_mfas == 32] = rx;
+      found |= rx.first_mfas == 24 ? 1 : rx.first_mfas == 32 ? 2 : 0;
+      group = rx.first_mfas == 24 ? 0 : rx.first_mfas == 32 ? 1 : rx.first_mfas > 32 ? 2 : -1;
+      if (group < 0 || (meta.flags & 8) || far_slot >= fe.slots) continue;
+      compared[group]++;
+      differ[group] += memcmp(word, fe.sent[far_slot], CGF_WORD_BYTES) != 0;
+    }
+  }
+
+  printf("noslot-bypass: blocks from MFAS 24 and 32 with slots %d and %d, bypass %d and %d, %d and %d RS codewords "
+         "corrected; words in sync that differ from the far end: %ld of %ld, %ld of %ld, and %ld of %ld after\n",
+         info[0].slot, info[1].slot, info[0].bypass, info[1].bypass, info[0].rs_corrected, info[1].rs_corrected,
+         differ[0], compared[0], differ[1], compared[1], differ[2], compared[2]);
+  CHECK(found == 3, "noslot-bypass blocks from MFAS 24 and 32 not both seen");
+  CHECK(info[0].slot < 0 && info[1].slot < 0, "noslot-bypass a block got a slot");
+  CHECK(info[0].mode == CGF_MODE_RS && info[1].mode == CGF_MODE_RS, "noslot-bypass a block not in RS");
+  CHECK(info[0].bypass == 0 && info[1].bypass == 1, "noslot-bypass bypass taken by the wrong block");
+  CHECK(info[0].rs_corrected > 0 && info[1].rs_corrected > 0, "noslot-bypass no RS correction found");
+  CHECK(compared[0] > 0 && differ[0] == 0 && info[0].corrected_words > 0, "noslot-bypass first block not corrected");
+  CHECK(differ[1] > 0 && info[1].corrected_words == 0, "noslot-bypass block in bypass corrected");
+  CHECK(compared[2] >= CGF_BLK_INFO_WORDS && differ[2] == 0, "noslot-bypass blocks after the bypass not corrected");
+  cgf_regen_free(regen);
+  far_free(&fe);
+}
+
 int main(void) {
   cgf_init();
 
@@ -451,6 +521,7 @@ int main(void) {
 
   reset_rs();
   client_jump();
+  noslot_bypass();
 
   if (failures) {
     printf("cgf_regen_test: FAIL (%d checks)\n", failures);

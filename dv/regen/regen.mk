@@ -127,6 +127,24 @@ REGEN_TESTS += far-restart
 REGEN_ARGS_far-restart := +seed=26 +placement=spread +ber=1e-3 +ber_seed=1 +ber_first=1 +blocks=6 +far_mfas=5 \
 	+far_restart=11,30000,137,30100 +expect_slips=1
 
+# Two blocks in a row without a slot. The far end runs RS and is first seen at MFAS 7, so the acquisition
+# block takes slot 0 at line word 0 and the block at MFAS 24 (line word 4,336) finds it busy. Its frames 25
+# to 27 are lost, the count takes 32 at the fifth mismatch (line word 5,611), and that block start finds
+# slot 0 busy again. Bypass is set 134 words after the first of these block starts and cleared 134 words
+# after the second, so the first block must leave RS corrected and the second as received.
+REGEN_TESTS += noslot-bypass noslot-mode
+REGEN_ARGS_noslot-bypass := +seed=27 +placement=spread $(REGEN_ERRORS) +far_rs +offset=301 +drop=0,7,6375,3 \
+	+bypass=4470,5745 +ber_first=1 +ber_last=3 +blocks=3 +expect_rx_rs=3 +expect_slips=1 +expect_noslot=24
+# The same pair with a receive switch from RS to super-FEC between them. The far end runs RS from its first
+# word and runs on through our reset, so the receiver joins RS from block 1 and keeps it through rst_n
+# alone at receive word 2,295. The far end's words 2,294 to 67,063 never reach the line, so after the reset
+# it is seen from MFAS 7 of its second multiframe, counting down to the change to super-FEC that it asked
+# for in its block 3. The votes of the blocks at MFAS 8 and 16 (d = 3 and d = 2) switch the receiver at
+# MFAS 32 with the far end.
+REGEN_ARGS_noslot-mode := +seed=28 +placement=spread $(REGEN_ERRORS) +far_rs +far_runs +offset=301 \
+	+reset_word=2295 +drop=2294,254,71655,3 +far_commit=3,0 +ber_first=33 +ber_last=36 +blocks=3 \
+	+expect_slips=1 +expect_noslot=24
+
 .PHONY: test-regen
 
 $(REGEN_BIN): $(REGEN_TB) $(REGEN_C) dv/model/cgf_model.h $(filter-out -f,$(REGEN_DUT)) \

@@ -59,6 +59,20 @@ module tb_cgf_regen;
     input int rx_mode,
     input int rx_prev_mode
   );
+  import "DPI-C" function void cgf_regen_dpi_bypass(
+    input chandle regen,
+    input int on
+  );
+  import "DPI-C" function int cgf_regen_dpi_rx_block(
+    input chandle regen,
+    input int block,
+    output int first_mfas,
+    output int slot,
+    output int mode,
+    output int bypass,
+    output int rs_corrected,
+    output int corrected_words
+  );
   import "DPI-C" function void cgf_regen_dpi_rx_modes(
     input chandle regen,
     output int mode,
@@ -177,8 +191,9 @@ module tb_cgf_regen;
   // Stimulus of the slip, offset, AIS, announcement and reset cases
   int jitter = 0;
   int offset = 0;
-  longint drop_word = -1;
-  int drop_frames = 0;
+  // Frames the far end never sends, at up to two of its own line words
+  longint drop_word[2] = '{-1, -1};
+  int drop_frames[2] = '{0, 0};
   longint bits_word = -1;
   int bits_count = 0;
   longint ones_first = -1;
@@ -200,6 +215,13 @@ module tb_cgf_regen;
   bit expect_join = 1'b0;
   // The run must leave frame rows of an RS block in sync without RS decoding, with line errors in them
   bit expect_held = 1'b0;
+  // FEC_CTRL.BYPASS set and cleared at these receive words
+  longint bypass_on = -1;
+  longint bypass_off = -1;
+  bit bypass_level = 1'b0;
+  int bypass_step = 0;
+  // The blocks from this MFAS count and the next block start must both get no slot
+  int expect_noslot = -1;
   longint far_words = 0;
   longint ann_errors = 0;
   longint both_cycle = -1;
@@ -352,8 +374,15 @@ module tb_cgf_regen;
     string text;
     void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("offset=%d", offset));
-    if ($value$plusargs("drop=%s", text) && $sscanf(text, "%d,%d", drop_word, drop_frames) != 2)
-      $fatal(1, "FAIL: drop %s is not word,frames", text);
+    if ($value$plusargs("drop=%s", text)) begin
+      int fields = $sscanf(text, "%d,%d,%d,%d", drop_word[0], drop_frames[0], drop_word[1], drop_frames[1]);
+      if (fields != 2 && fields != 4)
+        $fatal(1, "FAIL: drop %s is not word,frames with an optional second pair", text);
+    end
+    if ($value$plusargs("bypass=%s", text) && $sscanf(text, "%d,%d", bypass_on, bypass_off) != 2)
+      $fatal(1, "FAIL: bypass %s is not on,off receive word", text);
+    if (bypass_on >= 0 && bypass_off <= bypass_on) $fatal(1, "FAIL: bypass must end after it starts");
+    void'($value$plusargs("expect_noslot=%d", expect_noslot));
     if ($value$plusargs("bits=%s", text) && $sscanf(text, "%d,%d", bits_word, bits_count) != 2)
       $fatal(1, "FAIL: bits %s is not word,bits", text);
     if ($value$plusargs("ones=%s", text) && $sscanf(text, "%d,%d", ones_first, ones_last) != 2)
@@ -433,6 +462,7 @@ module tb_cgf_regen;
     end
     close_check();
     model = cgf_regen_dpi_new(1, 7, int'(fec_follow), LOF_FRAMES);
+    cgf_regen_dpi_bypass(model, int'(bypass_level));
     check = cgf_regen_dpi_check_new();
     model_block = -1;
     epoch_tx_mode = 0;
@@ -473,9 +503,10 @@ module tb_cgf_regen;
       far_words++;
       return line;
     end
-    if (drop_word >= 0 && epoch == 0 && far_words == drop_word) begin
-      for (int k = 0; k < drop_frames * CGF_FRAME_WORDS; k++) void'(far_word());
-    end
+    // A far end that runs on through our resets drops by its own word count in every epoch
+    foreach (drop_word[n])
+      if (drop_word[n] >= 0 && (epoch == 0 || far_runs) && far_words == drop_word[n])
+        for (int k = 0; k < drop_frames[n] * CGF_FRAME_WORDS; k++) void'(far_word());
     line = far_word();
 
     // Three of the eight announcement bytes of a block wrong, at frames that move from block to block
@@ -679,6 +710,17 @@ module tb_cgf_regen;
         fail("model refused the transmit change request", 1'b1);
     end
 
+    // Bypass on and off. No block start falls near either write, so the model takes the request when
+    // the write is queued.
+    if (bypass_on >= 0 && epoch == 0 && bypass_step < 2 &&
+        rx_words == (bypass_step == 0 ? bypass_on : bypass_off)) begin
+      bypass_level = bypass_step == 0;
+      void'(apb_push(1'b1, REG_FEC_CTRL, {15'd0, bypass_level, 2'd0, 6'(tx_commit_lead), 7'd0,
+                                          1'(tx_commit_mode)}));
+      cgf_regen_dpi_bypass(model, int'(bypass_level));
+      bypass_step++;
+    end
+
     // Datapath reset alone in mid-traffic
     if (rst_n && epoch == 0 && reset_word >= 0 && rx_words == reset_word && release_cycle >= 0) begin
       rst_n <= 1'b0;
@@ -729,6 +771,7 @@ module tb_cgf_regen;
       presetn <= 1'b1;
       preset_level = 1'b1;
       both_released = 1'b1;
+      bypass_level = 1'b0;
       epoch++;
       start_epoch();
 
@@ -768,6 +811,54 @@ module tb_cgf_regen;
     if (both_word >= 0 && !both_released) return 1'b0;
     return tx_compared >= (longint'(last_block) + 1) * CGF_BLK_WORDS + 5 * CGF_FRAME_WORDS;
   endfunction
+
+  // The two blocks in a row without a slot that the test is built on, as the model received them
+  task automatic check_noslot();
+    int first = -1;
+    int count = 0;
+    int mfas[2];
+    int slot[2];
+    int mode[2];
+    int bypass[2];
+    int rs_corrected[2];
+    int corrected[2];
+    while (cgf_regen_dpi_rx_block(
+        model, count, mfas[0], slot[0], mode[0], bypass[0], rs_corrected[0], corrected[0]
+    ) == 0) begin
+      if (first < 0 && mfas[0] == expect_noslot) first = count;
+      count++;
+    end
+    if (first < 0 || first + 1 >= count) begin
+      fail($sformatf("the model received no block from MFAS %0d with a block after it", expect_noslot), 1'b1);
+      return;
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      void'(cgf_regen_dpi_rx_block(
+          model, first + k, mfas[k], slot[k], mode[k], bypass[k], rs_corrected[k], corrected[k]
+      ));
+      $display(
+          "%s receive block %0d from MFAS %0d: slot %0d, %s, bypass %0d, %0d RS codewords corrected, %0d words leave corrected",
+          test_name, first + k, mfas[k], slot[k], mode[k] != 0 ? string'("RS") : string'("super-FEC"),
+          bypass[k], rs_corrected[k], corrected[k]);
+    end
+    if (mfas[1] != expect_noslot + CGF_BLK_FRAMES || slot[0] >= 0 || slot[1] >= 0)
+      fail($sformatf(
+           "the blocks from MFAS %0d and %0d are not two blocks in a row without a slot", mfas[0], mfas[1]
+           ), 1'b1);
+
+    if (corrected[0] == 0) fail("no word of the first block leaves corrected", 1'b1);
+
+    // Either bypass on the second block only, with RS corrections found there and left out, or a switch
+    if (bypass_on >= 0) begin
+      if (mode[0] == 0 || mode[1] == 0 || bypass[0] != 0 || bypass[1] == 0)
+        fail("the two blocks are not both RS with only the second in bypass", 1'b1);
+      if (rs_corrected[1] == 0 || corrected[1] != 0)
+        fail("the block in bypass has no RS correction to leave out, or leaves one applied", 1'b1);
+    end else if (mode[0] == mode[1]) begin
+      fail("no receive mode switch between the two blocks", 1'b1);
+    end
+  endtask
 
   task automatic report();
     logic [31:0] status;
@@ -818,6 +909,7 @@ module tb_cgf_regen;
     if (expect_ais && (ais_frames_total == 0 || ais_ann_bad_total != 0 || votes_rs_total != 0))
       fail("AIS frames missing, or sent with byte 13 other than 0xFF, or a vote for RS on tx_line",
            1'b1);
+    if (expect_noslot >= 0) check_noslot();
     if (expect_held && (held_rows_total == 0 || held_symbols_total == 0))
       fail("no RS frame row with line errors left without RS decoding", 1'b1);
     if (expect_join && (!rx_switched_epoch || !tx_switched_epoch || last_rx_mode != 1 || last_tx_mode != 1))
