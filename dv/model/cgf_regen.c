@@ -176,16 +176,16 @@ struct cgf_regen {
   int frame_len;
   int frame_mfas;
   int frame_slot;
-  int frame_bypass;
   long frame_line;
   long words;
-
-  /* decoder bypass request, taken at every block start of the aligner */
-  int bypass;
 
   /* block slots in rotation, each given again only when it has been free for long enough */
   long slot_given[3];
   long grants;
+
+  /* bypass request, and what the frame in progress took if it began at a block start */
+  int bypass;
+  int frame_bypass;
 
   /* receive model feed */
   long rx_frames;
@@ -269,6 +269,8 @@ void cgf_regen_follow(cgf_regen *regen, int on) { regen->follow = on != 0; }
 
 void cgf_regen_lof_frames(cgf_regen *regen, int frames) { regen->lof_frames = frames; }
 
+void cgf_regen_bypass(cgf_regen *regen, int on) { regen->bypass = on != 0; }
+
 /* Modes kept through a datapath reset alone, given to a fresh regenerator */
 void cgf_regen_hold(cgf_regen *regen, int tx_mode, int rx_mode, int rx_prev_mode) {
   regen->tx_mode = tx_mode;
@@ -292,8 +294,6 @@ void cgf_regen_rx_modes(const cgf_regen *regen, int *mode, int *prev_mode) {
   *mode = status.mode;
   *prev_mode = status.prev_mode;
 }
-
-void cgf_regen_bypass(cgf_regen *regen, int on) { regen->bypass = on != 0; }
 
 /* Returns 1 when a change is already waiting or pending or the mode follows the receiver, -1 for a mode or
    lead out of range */
@@ -559,6 +559,9 @@ static void note_block(cgf_regen *regen, long block, int complete) {
   info->first_mfas = first ? first->mfas : -1;
   info->slot = first ? first->start_slot : NO_SLOT;
   info->mode = status.mode;
+  info->bypass = status.bypass;
+  info->rs_corrected = status.rs_corrected;
+  info->corrected_words = 0;
   info->decoded = complete && status.mode != CGF_MODE_RS;
   info->uncorr = res.uncorr;
   info->ones = res.ones;
@@ -623,6 +626,9 @@ static void drain(cgf_regen *regen) {
       memset(words[i], 0xff, CGF_WORD_BYTES);
       ais++;
     }
+    for (i = 0; i < CGF_FRAME_INFO_WORDS; i++)
+      if (rec->word_sync[i] && memcmp(words[i], rec->raw[i], CGF_WORD_BYTES))
+        regen->rx_info[block].corrected_words++;
     if (regen->client_on) queue_client(regen, rec, keep, fi, rx_status.mode);
     tx_frame(regen, rec, words, regen->complete[keep], rx_status.mode, ais);
     for (i = 0; i < CGF_FRAME_ROWS && rx_status.mode == CGF_MODE_RS; i++) {
@@ -698,9 +704,11 @@ static void finish_frame(cgf_regen *regen) {
 
   /* the receiver votes only on frames that arrived in frame and in multiframe */
   if (!regen->frame_sync[0]) regen->frame[CGF_ANN_BYTE] = (uint8_t)(ANN_RESERVED ^ ann_key());
+  /* Filler blocks have no block start in the design, so the receive model is given the bypass only
+     here, and a filler block keeps that of the last real block start. */
   if (serial % CGF_BLK_FRAMES == 0) {
-    cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
     cgf_rx_bypass(regen->rx, regen->frame_bypass);
+    cgf_rx_start_sync(regen->rx, regen->frame_sync[0]);
   }
   for (s = 0; s < CGF_FRAME_WORDS; s++) cgf_rx_push(regen->rx, regen->frame + (long)s * CGF_WORD_BYTES);
   drain(regen);
