@@ -857,6 +857,14 @@ Errors come from the seeded blocks of the threshold run (base seed 1) at 3.76e-3
      - The restart of ``far-restart`` of ``test-top`` (``cgf_top_far.c``, from MFAS 5, restarted at bit 30,000 of frame 11 to MFAS 137) with errors at 1e-3 from block 1. The new frame is 30,100 bits later instead of 22,528, because the old frames carry the new far end's FAS on to ``tx_line`` at that phase, and the stream check, which frames ``tx_line`` by FAS alone, would take a FAS at a word boundary for a frame start. The block of MFAS 144 gets no slot and is sent on as received, and every word must equal the model.
      - ``test-regen``
      - passing, 19 CPU s, 15,559 words and 3 slips on ``tx_line``. On the RTL before the slot rule it fails on 909 words of the block of MFAS 144, which was decoded.
+   * - noslot-bypass
+     - A far end in RS from its first word, seen first at MFAS 7 (spread gaps, bit offset 301, errors from block 1 to 3), whose frames 25 to 27 never reach the line. The acquisition block takes slot 0 at line word 0, so the block start of MFAS 24 (line word 4,336) finds slot 0 busy, and the count takes the received 32 at the fifth mismatch (line word 5,611), whose block start finds it busy again. ``FEC_CTRL.BYPASS`` is set 134 receive words after the first of these block starts and cleared 134 words after the second, and the model takes each write in the same receive word. Every transmitted word must equal the model, and the model must show the two blocks in a row without a slot, both RS, with only the second in bypass, the first with words that leave corrected and the second with RS corrections that it leaves out.
+     - ``test-regen``
+     - passing, 14 CPU s. The model self-test runs the same pair on the model alone against the far end's own words. On the RTL before the mode and bypass went with every word through the delay ring it fails on 770 transmitted words, the block of MFAS 24 having left in the bypass of the block after it.
+   * - noslot-mode
+     - The pair of ``noslot-bypass`` with a receive switch from RS to super-FEC between the two blocks and no bypass. The far end runs RS from its first word, asks for super-FEC in its block 3 and runs on through ``rst_n`` alone at receive word 2,295, which the datapath survives in RS. Its words 2,294 to 67,063 never reach the line, so after the reset it is seen from MFAS 7 of its second multiframe, counting down to the change, and the votes of the blocks at MFAS 8 and 16 switch the receiver at MFAS 32 with the far end. Every transmitted word must equal the model, and the model must show the two blocks without a slot with different modes and words of the first leaving corrected.
+     - ``test-regen``
+     - passing, 17 CPU s. On the RTL before the mode and bypass went with every word through the delay ring it fails on 758 transmitted words, the block of MFAS 24 having left as a super-FEC block without a slot.
 
 The model picks the corrected or the received words of a super-FEC block by its own reading of the decode rule (every frame row up to the block's last input word in sync), and the super-FEC tests other than ``slip-short`` and ``slip-short-three`` keep errors out of the blocks next to a loss of frame or a slip, so that reading is checked only at an MFAS jump. In an RS block it picks per frame row, and ``lof-rs``, ``reset-rs-first``, ``reset-rs-late`` and ``slip-rs`` put line errors on the rows next to the loss of frame, the reset or the slip. Variants of ``slip-rs`` were run once outside the list and passed with every word equal to the model: the long placement, a seeded random placement, seven frames dropped, and the jitter of ``offset-jitter`` at the long placement. A slip during a pending transmit change is not tested.
 
@@ -864,7 +872,7 @@ Cases of the specification that no regenerator test covers:
 
 * ``fec_follow`` across a change from RS back to super-FEC, and a far end that drops a change during its countdown while we follow;
 * ``presetn`` alone during a pending transmit change, and a register reset that lands in a transmit block start;
-* bypass (``FEC_CTRL``) in either receive mode;
+* bypass (``FEC_CTRL``) in super-FEC mode (``noslot-bypass`` sets it in RS mode only);
 * the PM counters, SD, SF and ``RS_CORR`` and ``RS_UNCORR`` (the terminal tests check them on the same core);
 * the loopback controls, which must have no effect in the regenerator;
 * a transmit slip during the first RS block after super-FEC, and jitter in RS mode.
