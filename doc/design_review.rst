@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. A review of the reverting rules, with the same rules, found RV1 to RV4. Every finding below has a fix in the specification. RG1 to RG3 come from a review of the regenerator with the same rules. F1 to F3, F5 and F6 were found after the design by a proof and by tests, and their fixes changed the buffer, the handoff rule and the slot rule of the aligner. F4 was found by reading the scrambler against G.709, and its fix changed the keystream. They had no separate review. TB1 and TB2 were found in the bound checkers of the testbench, which stopped runs on legal input, and their fixes changed only the checkers. The last column names the make target and run that covers it.
+The architecture was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and recomputed its budgets. A second review of the plan, with the same rules, found R1 to R6. A review of the reverting rules, with the same rules, found RV1 to RV4. Every finding below has a fix in the specification. RG1 to RG3 come from a review of the regenerator with the same rules. F1 to F3, F5 and F6 were found after the design by a proof and by tests, and their fixes changed the buffer, the handoff rule and the slot rule of the aligner. F4 was found by reading the scrambler against G.709, and its fix changed the keystream. F7 was found after the design in a filed top-level case, and its fix changed the delay ring and the RS readout of the buffer. They had no separate review. TB1 and TB2 were found in the bound checkers of the testbench, which stopped runs on legal input, and their fixes changed only the checkers. The last column names the make target and run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +157,11 @@ The architecture was reviewed before design work by reviewers who had no part in
      - minor
      - A slot's received parity store is sealed once word 117 of its block is written and takes no write until word 0 of the next block given the slot.
      - test-buf jump (the same jump: 14 words held off the sealed store, every row and column parity compare equal to the store model, and the count of the sealed block equal to its own parity), test-top jump-pm-2 and jump-pm-3 (the filed jump: ``PM_ONES``, ``PM_ZEROS``, ``PM_BLOCKS`` and ``PM_UNCORR`` after the tick equal to the model's split of the block's flips), test-top far-restart-14 (a restart whose new frames reach the sealed store)
+   * - F7
+     - The link runs RS and ``FEC_CTRL`` keeps its reset value. The block start of MFAS 24 comes 4,336 line words after the grant of slot 0 and gets no slot, the far end's frames 25 to 27 are lost, and the count takes 32 at the fifth mismatch, whose block start gets no slot either. ``BYPASS`` is set about 200 cycles after the first of these block starts and cleared about 200 cycles after the second. The buffer kept the mode, previous mode and bypass of the newest word written to each slot tag and gave them to a block at its word 0, 2,048 to 4,096 words later, so the block of MFAS 24 took the bypass of the block of MFAS 32 and left 715 words uncorrected, 510 of them unflagged. A receive mode switch between the two blocks did the same with the mode.
+     - critical
+     - Every delay ring entry carries the ``rxa_info_rs`` and ``rxa_info_bypass`` of its word, and the readout corrects and flags each word with its own. The RS record of a frame row is judged with the mode and previous mode of the word that opened the row, noted beside the row's record section. The readout keeps no mode or bypass per slot tag.
+     - test-top noslot-bypass and noslot-mode, test-regen noslot-bypass and noslot-mode (the filed pair with bypass, and with a mode switch, every word equal to the model), test-buf noslot-pair (seeds 10 to 12, and 13 in the reduced build: the pair in bypass, RS then super-FEC and super-FEC then RS, against the unit reference), ``a_word_mode`` of ``cgf_buf_chk`` in every test of the buffer, the top and the regenerator
    * - TB1
      - After power-up the client offers a frame-start word on ``s_axis`` before the first ``tx_line_req`` and holds it. ``LOOP_CTRL`` is then written to 2 and requests start. The client input of ``cgf_txf`` comes from the loopback multiplexer, so setting ``CLIENT`` moves it from the port to the empty FIFO and its valid falls without a transfer. ``a_client_holds`` of ``cgf_txf_chk`` stopped the run a few cycles after the write, although AXI4-Stream allows the held word and the port is ignored in client loopback.
      - minor
