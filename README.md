@@ -48,7 +48,7 @@ Release 1.0 is the terminal build `cgf_term_top` and the regenerator build `cgf_
 - Every unit timed at 320 MHz on ASAP7 before placement (`make synth-<unit>`); 15 units, parts and reduced units routed with setup and hold met at both corners and no router DRC violation (`make pnr-<unit>`).
 - Netlists from X leave reset with their control outputs known, and netlists in place of the RTL pass a top test, for the units listed in the table (`make gls-reset-<run>`, `make gls-top`, `make gls-regen`, `make gls-csr`, `make gls-regen_link`).
 
-Since the release, main has the G.709 keystream in place of its reciprocal, a block slot given only 6,000 line words after its last grant with the received parity store sealed from a block's last parity word, port budgets that add up to the period with the unit reset timed from the clock, the bypass request registered at the aligner, and two testbench checkers that no longer stop on legal input. The tables below give the figures of this tree, each with the tree it was measured on, and the known issues say what was not run again.
+Since the release, main has the G.709 keystream in place of its reciprocal, a block slot given only 6,000 line words after its last grant with the received parity store sealed from a block's last parity word, port budgets that add up to the period with the unit reset timed from the clock, the bypass request registered at the aligner, two testbench checkers that no longer stop on legal input, and a delay ring whose every word carries its own receive mode and bypass, so that two blocks in a row without a slot each leave with their own. The tables below give the figures of this tree, each with the tree it was measured on, and the known issues say what was not run again.
 
 Its known issues are listed under "Known issues" below. None is known data corruption or a hang inside the operating envelope of the specification. The nearest is outside it: the RS parity of a frame row that a reset or a frame slip cuts short is not sent, because the row itself is cut short. The open items are layouts (`cgf_syn_par` and the reduced `cgf_buf` not routed; `cgf_regen_link`, `cgf_txf` and `cgf_pm` routed only with the earlier SDC; the large units only in parts), synthesis of `cgf_buf` not repeated on its current RTL, and gate-level runs of the units whose netlists do not fit the simulators here.
 
@@ -63,7 +63,7 @@ Its known issues are listed under "Known issues" below. None is known data corru
 | `cgf_bch` | Sixteen pipelined t=3 solvers in closed form | `make test-bch` |
 | `cgf_itr` | Iteration scheduler, 14 half-passes of fixed length, crossing accumulators, flip matrix | `make test-itr` |
 | `cgf_rvt` | Dynamic reverting (clean-row snapshot, marks, tentative records, undos, vetoes on rows zero at load), flip bounds | `make test-rvt` |
-| `cgf_buf` | Fixed-delay data buffer, three tiled flip bitmaps, received parity store sealed from each block's last parity word, RS corrections at readout | `make test-buf` |
+| `cgf_buf` | Fixed-delay data buffer whose words carry their own mode and bypass, three tiled flip bitmaps, received parity store sealed from each block's last parity word, RS corrections at readout | `make test-buf` |
 | `cgf_rs` | 16-way interleaved RS(255,239) encoder and pipelined t=8 decoder | `make test-rs` |
 | `cgf_pm` | Corrected ones and zeros over info and parity bits in both FEC modes, block, symbol and codeword counts, BER estimate with SD and SF, PM tick | `make test-pm` |
 | `cgf_csr` | APB4 registers, interrupts, line and client loopbacks, sequencing of the two resets | `make test-csr` |
@@ -112,6 +112,7 @@ The RS corrections of `cgf_buf` are kept by the delay ring position of the word 
 | Clean far end of the model (G.709 keystream) on `rx_line` | every word as sent | all 5,762 words of blocks 1 to 3 decoded, unflagged and equal to the far end's client words | `make test-top` (`far-sfec`) |
 | Far-end restart at another frame phase in mid-frame (22,528 bits later, from MFAS 137), errors at 1e-3 and 3e-3, and four such restarts at 2e-3 | every word, flag and count equal to the model, a block whose slot is not free passed flagged | equal in all 16 variants of the single restart and all 8 seeds of the four restarts, with the checkers on (11,984 and 21,548 words each), of which `far-restart-1`, `far-restart-4`, `far-restart-14` and `four-restarts-1` run in CI | `make test-top`, `make top-far-restart`, `make top-four-restarts` |
 | Receive MFAS jump after a whole block (far-end frames 15 to 17 lost at 1.5e-3), `PM_ONES` and `PM_ZEROS` after a tick 1,161 cycles after its word 1911 | the model's split of the block's flips by received value | equal in `jump-pm-2`, `jump-pm-3` and `jump-pm-4` | `make test-top` |
+| Two blocks in a row without a slot in RS mode, with `FEC_CTRL.BYPASS` set between their block starts or a receive switch to super-FEC between them | each block leaves with its own mode and bypass, every word and flag equal to the model | every word equal, the block of MFAS 24 RS corrected in all four runs, in the terminal and the regenerator build | `make test-top`, `make test-regen` (`noslot-bypass`, `noslot-mode`), `make test-buf` (`noslot-pair`) |
 | Slot rule and sealed parity store in the units | block starts within 6,000 line words of the last grant of their slot get no slot, the rotation waits, a sealed store takes no write | as specified, against the unit references | `make test-rxa` (`slot`), `make test-buf` (`jump`, `noslot`), `make test-syn`, `make test-rs`, `make test-pm` |
 | Client word held on `s_axis` from power-up while `LOOP_CTRL.CLIENT` is set, and an APB read in the wait states of a register reset with `pwdata` changing | the run goes on, no slot carries the held word, the read completes in the first cycle out of reset | as expected | `make test-top` (`client-loop-switch`), `make test-csr` |
 | Line and branch coverage of the shipped RTL, merged over the CI test runs, every exclusion with its reason | 90% of lines and of branches, per unit and for the whole design | every unit at 98.1% or above, whole design 99.9% of lines and 99.9% of branches (Verilator points on procedural blocks and branch arms, `make -j2 coverage` on this tree) | `make coverage` (in `make ci`) |
@@ -190,7 +191,6 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - The terminal tests with a dropped frame (`slip-rs`, `slip-sfec`) compare `m_axis_tuser[2]` with the model only on words where out of frame and out of sync agree, so the flag of the frame that is in frame but out of multiframe after the jump is not compared there.
 - A block start gets no slot whenever the slot it asks for was given less than 6,000 line words before, also where the real margin would allow less. After the far end drops one frame in frame 2 of a block, the next block starts 5,865 line words after the last grant of its slot and is passed flagged although 5,672 would be enough. In `slip-short` and `slip-short-three` of `test-regen` the block after the short one starts 5,865 and 5,355 line words after its slot's last grant, and the design and the model pass it flagged and uncorrected.
 - The far-end restart tests of `test-top` (`far-restart-<seed>`, `four-restarts-<seed>`) do not reproduce the bitmap clash of the filed restart on the RTL before the slot rule. In this testbench the slot that the first new block asks for was last held by the acquisition block, which is never decoded, so that RTL fails them on the slot rule itself and on parity counts only, and no checker fires there. The regenerator's `far-restart` runs at a frame phase of 30,100 bits instead of the filed 22,528, because its stream check frames `tx_line` by FAS alone and would take the new far end's FAS, carried on in the old frames, for a frame start.
-- Two blocks in a row with no slot share tag 3 in the RS bookkeeping of `cgf_buf`, so if a mode switch fell between them, the first could be corrected in the second's mode. Two such blocks in a row need two MFAS disruptions within about two blocks.
 - The reuse assertions of `cgf_buf_chk` (`a_reuse_store`, `a_reuse_bitmap`, `a_reuse_record`) hold inside the gearbox envelope only, and outside it the next block given a slot can still spoil the parity counts of the block before. `formal-bufmap` takes receive words of every slot tag, 3 included, but the parity store and its seal are outside that proof and are checked in simulation only.
 - The RS encoder's parity for a frame row cut by a reset is wrong. It relies on the framer starting at a frame after the reset. The same holds for the one frame row that a transmit slip of the regenerator cuts short. The encoder also relies on every info word that is not a frame start following the one before it in index order, because it registers the window flags of the next index.
 - The decoder of `cgf_rs` needs frame rows at least 41 cycles apart. The gearbox envelope gives 63, and the bound checker asserts it, but the RTL does not enforce it.
