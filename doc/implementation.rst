@@ -290,10 +290,10 @@ only in the gate-level test files. A row marked "earlier" was not run again on t
 RTL. ``make synth-rs`` was started on cd5a0f5 and stopped after 44 minutes, to leave the
 machine to ``cgf_txf`` and the tops after the encoder change, so its row stays as it was. The
 RTL of ``cgf_rvt`` has not changed since its run, and that of ``cgf_rs`` and
-``cgf_itr`` only in comments and the layout of constant tables. ``cgf_buf`` has changed since
-its run, in the address decode of the RS record store (``cgf_buf_rs``), and ``cgf_enc`` in its
+``cgf_itr`` only in comments and the layout of constant tables. ``cgf_enc`` has changed in its
 restart, which is now a synchronous clear from the framer (45c571f); ``make synth-enc`` was run
-again on 4784fde, after that change. ``make synth-buf`` has not been run on the current RTL.
+again on 4784fde, after that change. ``make synth-buf`` was run on e1cead7, whose RTL is that of
+this tree.
 
 ``syn/sta.tcl`` times a netlist in three searches. The first takes the paths launched by
 flops and macros, the second the paths from the input ports, and the third the paths
@@ -380,15 +380,14 @@ gave the same setup, hold and flop-to-flop figures. ``make sta-rvt`` now takes 3
      - +2,446 (12 levels)
      - d90c718
    * - ``cgf_buf``
-     - 976,850
-     - 71,252
+     - 977,226
+     - 71,302
      - 508
-     - +970
-     - The registered record frame row ``buf_rs_rec_frow_r1`` to a fresh mark
-       ``buf_rs_fresh_q`` in ``cgf_buf_rs``, through the select of the row's place note
-     - 15
-     - +970 (15 levels)
-     - ceea4bf (earlier)
+     - +225
+     - The port ``itr_flip_map`` to a bitmap mask flop ``buf_flp_mask_q``
+     - 13
+     - +1,015 (``buf_rs_rec_frow_r1`` to a fresh mark ``buf_rs_fresh_q``, 14 levels)
+     - e1cead7
    * - ``cgf_itr`` own logic (``make synth-itr-own``)
      - 279,612
      - 10,132
@@ -2165,6 +2164,16 @@ thousands of cycles before its row is read, so the extra cycle changes nothing a
 from ``buf_rs_frow_s4`` to ``buf_rs_fresh_s5`` (21 levels), +1,425 ps on the port paths and
 -2.3 ps hold before placement on the registered record data into a record macro pin (no
 levels, the same kind of path as in ``cgf_rvt``).
+
+With every delay ring entry carrying its word's mode and bypass (542 bits in the same 14
+macros a bank) and the mode of each frame row's opening word noted beside its record place,
+``make synth-buf`` on e1cead7 gives 977,226 cells, 71,302 flops and 508 macros. Under the current
+port budgets the worst setup path is the port ``itr_flip_map`` into a bitmap mask flop, +224.9 ps
+(13 levels, arrival 2,880.6 ps), the worst flop-to-flop path
++1,014.8 ps from ``buf_rs_rec_frow_r1`` to a fresh mark (14 levels), and hold -25.0 ps on
+``rxa_first`` straight into the write data of a pace ring macro (no levels, the port-into-macro
+class that layout repairs). The paragraph below gives the run before that change, with the
+earlier SDC.
 
 With the read port of the record macros on flops, ``make synth-buf`` gives 976,850 cells,
 71,252 flops (522 fewer, because a 512-bit mask stage went) and 508 macros. The worst setup

@@ -50,7 +50,7 @@ Release 1.0 is the terminal build `cgf_term_top` and the regenerator build `cgf_
 
 Since the release, main has the G.709 keystream in place of its reciprocal, a block slot given only 6,000 line words after its last grant with the received parity store sealed from a block's last parity word, port budgets that add up to the period with the unit reset timed from the clock, the bypass request registered at the aligner, two testbench checkers that no longer stop on legal input, and a delay ring whose every word carries its own receive mode and bypass, so that two blocks in a row without a slot each leave with their own. The tables below give the figures of this tree, each with the tree it was measured on, and the known issues say what was not run again.
 
-Its known issues are listed under "Known issues" below. None is known data corruption or a hang inside the operating envelope of the specification. The nearest is outside it: the RS parity of a frame row that a reset or a frame slip cuts short is not sent, because the row itself is cut short. The open items are layouts (`cgf_syn_par` and the reduced `cgf_buf` not routed; `cgf_regen_link`, `cgf_txf` and `cgf_pm` routed only with the earlier SDC; the large units only in parts), synthesis of `cgf_buf` not repeated on its current RTL, and gate-level runs of the units whose netlists do not fit the simulators here.
+Its known issues are listed under "Known issues" below. None is known data corruption or a hang inside the operating envelope of the specification. The nearest is outside it: the RS parity of a frame row that a reset or a frame slip cuts short is not sent, because the row itself is cut short. The open items are layouts (`cgf_syn_par` and the reduced `cgf_buf` not routed; `cgf_regen_link`, `cgf_txf` and `cgf_pm` routed only with the earlier SDC; the large units only in parts), and gate-level runs of the units whose netlists do not fit the simulators here.
 
 ## What works
 
@@ -124,7 +124,7 @@ The RS corrections of `cgf_buf` are kept by the delay ring position of the word 
 | `cgf_csr` netlist in Icarus from X beside the RTL, 1,000 random APB transfers and the three resets | every output known from reset on and equal to the RTL | equal, on the netlists of `make synth-csr` and `make pnr-csr` (the current testbench on the netlist of `make synth-csr` and on a routed one), and again on the netlist of `make synth-csr` of af7a27c and of f705aea (3,096 cycles, 3,093 compares of 627 output bits) | `make gls-csr` |
 | Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the routed netlist of `make pnr-regen_link` of f705aea with the current SDC (14,649 cycles, 14,646 compares of 524 output bits), and earlier on the netlists of `make pnr-regen_link` and of `make synth-regen_link` of cd5a0f5 | `make gls-regen_link` |
 | One top-level test with a unit's netlist of `make synth-<unit>` in place of its RTL, the rest in RTL, from random flop state (Verilator) | the synthesized netlist passes one top-level test | `cgf_csr` and `cgf_rxa` pass `ber-threshold` (3 blocks at 3.76e-3), `cgf_pm` passes `pm-random`, and `cgf_regen_link` passes `conv-sf-sf` in the regenerator testbench, on the netlists of af7a27c and cd5a0f5. Not run again on this tree. The builds of `cgf_syn` and `cgf_bch` were stopped for memory on a shared machine | `make gls-top`, `make gls-regen` |
-| Synthesized netlists from X in Icarus, inputs at 0, resets held 5 cycles | every control output known on the 200 cycles after release | known in the netlists of the current RTL of `cgf_csr`, `cgf_bch` and `cgf_regen_link` (f705aea), `cgf_pm` (b0cad8e), `cgf_txf` (0470b6b with the G.709 taps) and `cgf_rxa` (36abc7e). `cgf_syn` and the terminal top did not compile in two attempts each in earlier runs, and the rest were not run | `make gls-reset-<run>` |
+| Synthesized netlists from X in Icarus, inputs at 0, resets held 5 cycles | every control output known on the 200 cycles after release | known in the netlists of the current RTL of `cgf_csr`, `cgf_bch` and `cgf_regen_link` (f705aea), `cgf_pm` (b0cad8e), `cgf_txf` (0470b6b with the G.709 taps), `cgf_rxa` (36abc7e), and the parts `cgf_buf_rs` (the netlist of the synthesis step of `make pnr-buf_rs`) and `cgf_buf_delay` (`make synth-buf_delay`) of `cgf_buf` (e1cead7). `cgf_syn` and the terminal top did not compile in two attempts each in earlier runs, and the rest were not run | `make gls-reset-<run>` |
 | `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 70.8 CPU minutes and 12.4 minutes wall on 6 cores (`taskset -c 0-5`) on 27876b3, beside two layout runs on the other two cores, with 17 test targets (58 terminal and 25 regenerator top tests among them), coverage 1,699 of 1,701 lines and 1,067 of 1,068 branches, 8 formal targets and 30 of 30 mutants killed. Earlier, 72.0 CPU minutes and 12.6 minutes wall on 6 cores (`taskset -c 0-5`), 71.0 CPU minutes and 35.8 minutes wall on 2 cores (`taskset -c 6,7`), both on the tree of b2dea83, the two side by side and the 2-core run with the threshold runs on the other cores for its last 20 minutes. The same run spread by 10 to 30% with the machine's load in earlier measurements (test plan, "CI time") | `.ci/run` |
 
 `make top-2000` and `make top-2000-above` have not been run since the G.709 taps and the slot rule. `make top-2000` was run on the RTL of b2dea83 in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 71 CPU minutes and 11.8 minutes wall in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier runs. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on the same RTL on all 2,000 blocks in eight parts of 250 side by side (8.8 minutes wall, 69 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
@@ -138,7 +138,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_rxa` | 54,901 | +116 ps (`rxa_info_index` to the output `rxa_info_prev_rs`, 10 levels), +1,911 ps flop to flop, hold +13.5 ps | 36abc7e | `make synth-rxa` |
 | `cgf_syn` | 357,802 | +1,983 ps, +2,135 ps flop to flop, earlier SDC, before the slot rule | d90c718 | `make synth-syn` |
 | `cgf_bch` | 327,695 | +508 ps (solver output flop to `bch_out_fail`), +2,446 ps flop to flop, hold +13.5 ps | f705aea | `make synth-bch` |
-| `cgf_buf` | 976,850 | +970 ps, hold -2.3 ps, earlier SDC, before the record address functions of af7a27c and the slot rule | ceea4bf | `make synth-buf` |
+| `cgf_buf` | 977,226 | +225 ps (`itr_flip_map` to a bitmap mask flop, 13 levels), +1,015 ps flop to flop, hold -25.0 ps (`rxa_first` into the pace ring write data) | e1cead7 | `make synth-buf` |
 | `cgf_itr` own logic, `cgf_itr_state` and `cgf_itr_flip` as black boxes | 279,612, about 171,000 of them logic | +1,533 ps, +2,452 ps flop to flop, earlier SDC | 2f5af1d | `make synth-itr-own` |
 | `cgf_itr_state` | 660,190 | +527 ps (`itr_nonzero_q` to its output), +2,378 ps flop to flop, hold +17.1 ps | b0cad8e | `make synth-itr_state` |
 | `cgf_itr_flip` | 594,623 | +2,041 ps, +2,578 ps flop to flop, earlier SDC | 8084fb6 | `make synth-itr_flip` |
@@ -150,7 +150,7 @@ Unit timing at 320 MHz (3,125 ps) on ASAP7 at the slow corner, on the netlist be
 | `cgf_term_top` with its units as black boxes | 119,055, about 10,000 of them glue | +1,417 ps, hold +45.4 ps, earlier SDC | 85e9515 | `make synth` |
 | `cgf_regen_top` with its units as black boxes (`cgf_regen_link` synthesized with it) | 111,851 | +583 ps (`csr_dp_run` of `cgf_csr` to `rx_line_valid` of `cgf_rxa`, one gate of glue), +2,678 ps flop to flop, hold -6.9 ps (`rx_line_valid` into the pace ring write data) | netlist of 36abc7e, timed with the SDC of f4ffdce (`make sta-regen`) | `make synth-regen` |
 
-The RTL of `cgf_csr`, `cgf_bch`, `cgf_rvt`, `cgf_regen_link`, `cgf_itr_state`, `cgf_pm` and `cgf_enc` is the same on this tree as on the trees of their rows, apart from comments. `make synth-syn`, `make synth-rs` and `make synth` were started on 36abc7e and stopped, first by the out-of-memory killer beside three layouts and then to leave the memory to the layouts, so `cgf_syn` and `cgf_rs`, whose RTL the slot rule changed, and `cgf_buf`, which has changed since its row, have not been synthesized on their current RTL, and `cgf_itr_flip`, the own logic of `cgf_itr` and the terminal top have not been timed with the current budgets.
+The RTL of `cgf_buf` is that of e1cead7. The RTL of `cgf_csr`, `cgf_bch`, `cgf_rvt`, `cgf_regen_link`, `cgf_itr_state`, `cgf_pm` and `cgf_enc` is the same on this tree as on the trees of their rows, apart from comments. `make synth-syn`, `make synth-rs` and `make synth` were started on 36abc7e and stopped, first by the out-of-memory killer beside three layouts and then to leave the memory to the layouts, so `cgf_syn` and `cgf_rs`, whose RTL the slot rule changed, have not been synthesized on their current RTL, and `cgf_itr_flip`, the own logic of `cgf_itr` and the terminal top have not been timed with the current budgets.
 
 Layout runs the stock ORFS flow to a routed block at both corners (`make pnr-<unit>`). The target for every unit is setup, hold, recovery and removal slack of at least 0 ps at the slow and the fast corner, with every net routed and no router DRC violation. `syn/config.mk` repairs hold to a 20 ps margin, because the extracted routes move hold by up to about 14 ps against the estimates the repair works on. The datapath reset `rst_n` of every unit but `cgf_csr` comes from the reset flop of `cgf_csr_rst` and is timed like a data input, so the recovery and removal checks of the clears against it are part of these figures. The setup and hold columns are the worst over every check, recovery and removal included.
 
@@ -197,7 +197,7 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - A frame row whose RS readout is cut (outside the gearbox envelope only) loses its counts.
 - With `fec_follow` the far end needs its own five frames to re-lock after a receive MFAS jump, so it loses one block more than we do.
 - With the G.709 keystream an all-ones line descrambles byte 13 to 0xE0, a reserved mode, so the check of `ais-follow` (`make test-regen`) that no block on `tx_line` votes for RS no longer tells a received byte passed on in AIS from the 0xFF that the specification asks for. Its check that every AIS byte 13 is 0xFF still does. No test sends an all-zeros dead input, which reads 0x1F (super-FEC, d = 31) and would vote. The keystream is checked against the first ten bytes of G.709 and its polynomial, and no test runs against a G.709 implementation other than the C model.
-- The layouts of `cgf_rxa_unpack` (descrambler and slot rule), `cgf_rxa_fas`, `cgf_syn_cpar` and `cgf_syn_irow` were stopped or killed in the router with the current SDC, and the `cgf_bch` solver lane and `cgf_pm` were not run with it (see the misses below the layout table). Their routed figures are from the SDC before the split port budgets and the timed unit reset, and from `cgf_rxa_unpack` before the G.709 taps and the slot rule. `cgf_syn` and `cgf_rs`, whose RTL the slot rule changed, and `cgf_buf` have not been synthesized on their current RTL, and `cgf_itr_flip`, the own logic of `cgf_itr` and the terminal top have not been timed with the current budgets.
+- The layouts of `cgf_rxa_unpack` (descrambler and slot rule), `cgf_rxa_fas`, `cgf_syn_cpar` and `cgf_syn_irow` were stopped or killed in the router with the current SDC, and the `cgf_bch` solver lane and `cgf_pm` were not run with it (see the misses below the layout table). Their routed figures are from the SDC before the split port budgets and the timed unit reset, and from `cgf_rxa_unpack` before the G.709 taps and the slot rule. `cgf_syn` and `cgf_rs`, whose RTL the slot rule changed, have not been synthesized on their current RTL, and `cgf_itr_flip`, the own logic of `cgf_itr` and the terminal top have not been timed with the current budgets.
 - The CI build of the terminal testbench shortens loss of frame to 24 frames through the top's `CGF_LOF_FRAMES` parameter. The default of 2,568 frames is run only by `make top-lof-full`, outside CI.
 - With the per-word jitter draw, the bunched placements put far more words at -J than at +J (10,866 against 29 on the receive side in `jitter-stretch`).
 - The syndrome invariant of the scheduler is proved only at the reduced size (`formal-itrsyn`, GF(2^5) and 16 by 16, by k-induction at depth 2, so for every block and every cycle rather than to a bounded depth). At full size it is checked by the SVA `a_syn_inv` of `cgf_itr_chk` and against the C model in `test-itr`. The proof takes the bitmap as `cgf_itr` sends it, before the bounds check of `cgf_rvt`, and free solver results rather than `cgf_bch`. At about 145 CPU seconds it is the slowest proof and adds to the CI time. The bitmap ownership proof (`formal-bufmap`) takes the bank exclusion, the ring trail and the decode timing of the specification as assumptions (the first two are what `formal-bufring` proves inside the gearbox envelope), so it holds inside the envelope only, and it covers the readout's row fetches but not the parity count fetches, which only `a_par_count_done` watches. It adds about 78 CPU seconds to `make formal`. `formal-bch` covers one solver lane at GF(2^5), with `locate` and `explain` bounded at depth 10, and `formal-rxa` cuts the FAS compare (hunt hit and wrong-bit count are free inputs).
@@ -205,15 +205,14 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - After a cut, `cgf_rvt` can write one stale record and raise one stale veto. Both are harmless, because every record is rewritten before it is read and the veto is ignored without a valid, and `formal-itr` exempts that cycle.
 - The `cgf_csr` proof assumes that the address, direction, write data and strobes hold from the setup phase to the end of every transfer, reads included, so `formal-csr` does not cover a read whose `pwdata` moves. `test-csr` runs one such read, and `cgf_csr_chk` holds `pwdata` in writes only. No checker looks at `pprot`.
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the port budgets at the module pins, and `cgf_itr_flip` and the own logic only with the earlier budgets. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
-- The whole design is well above the 1.5 million cells of the plan: `cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 976,850 and `cgf_syn` to 357,802 (478,000 before the area rework), with `make synth-<unit>`. `cgf_buf` has gained logic and macros since its run before the rework, so its saving is known in generic cells only (`make area-buf`).
-- The record read port of `cgf_buf_rs` has not been through layout since it was moved onto flops. In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` gives +970 ps worst setup before placement, now on the record write side (it was +709 ps on the read enable path). On the same netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, and a fourth (4784fde) stopped in detailed placement (DPL-0036, cells it could not legalize, after 52 minutes). The record read port on flops and the new port delays have therefore not been through layout, and `make pnr` leaves `pnr-buf-small` out.
+- The whole design is well above the 1.5 million cells of the plan: `cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 977,226 and `cgf_syn` to 357,802 (478,000 before the area rework), with `make synth-<unit>`. `cgf_buf` has gained logic and macros since its run before the rework, so its saving is known in generic cells only (`make area-buf`).
+- The record read port of `cgf_buf_rs` has not been through layout since it was moved onto flops. In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` of ceea4bf gave +970 ps worst setup before placement, on the record write side (it was +709 ps on the read enable path), and that of e1cead7 gives +1,015 ps flop to flop. On the ceea4bf netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, and a fourth (4784fde) stopped in detailed placement (DPL-0036, cells it could not legalize, after 52 minutes). The record read port on flops and the new port delays have therefore not been through layout, and `make pnr` leaves `pnr-buf-small` out.
 - `make pnr-buf-small` (72,306 cells and 83 macros, because the reduced build keeps its full-size delay ring) misses. In its second run, with the macro clock pins clustered in pairs (`syn/config.mk`) and the earlier SDC, setup came to +1.6 ps after repair and hold stopped at -952 ps after 25,986 buffers, on the port `rs_rec_ent_value[534]` into the write data of a record macro, because the block's own clock tree (about 1.0 ns at the fast corner) was far above the 200 ps that the earlier SDC took for the launching tree. `syn/cgf.sdc` now measures the port delays from the clock at one of the unit's own flops; the two runs with it did not get past placement (above). `make pnr-rxa` (56,868 cells) ran out of its 14 GB in the router twice, so `cgf_rxa` is laid out in parts, all three routed with timing met. `make pnr-syn_par` (43,165 cells) stopped in the router at the 14 GB limit (13.6 GB peak, 4784fde), so the parity stream of `cgf_syn` has no layout. `cgf_syn_rows` (172,467), `cgf_syn_col` (114,889) and `cgf_enc_col` (374,828) do not fit. The `cgf_bch` solver lane needed its own larger core (30% utilization, placement density 0.4) to get through the router. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 16 ps off the repaired hold of the pace ring write data, which leaves +3.5 ps with the current SDC (+6.2 ps with the earlier one). A unit whose routes move hold further can still miss it.
-- Before placement a port straight into a macro pin has -25.0 ps of hold against the 25 ps minimum input delay (`txf_par_index` into the parity ring read address of `cgf_enc`, `itr_pre_group` into a record macro address of `cgf_rvt`, `core_rx_valid` into the pace ring write data of `cgf_regen_link`), and -6.9 ps through one buffer in the regenerator top, so the hold repair after the clock tree has to cover them. It does in `cgf_regen_link` (+3.5 ps, `make pnr-regen_link`). The reduced `cgf_rvt` that is laid out keeps its records in flops, so the record macro path has not been through layout.
+- Before placement a port straight into a macro pin has -25.0 ps of hold against the 25 ps minimum input delay (`txf_par_index` into the parity ring read address of `cgf_enc`, `itr_pre_group` into a record macro address of `cgf_rvt`, `core_rx_valid` into the pace ring write data of `cgf_regen_link`, `rxa_first` into the pace ring write data of `cgf_buf`), and -6.9 ps through one buffer in the regenerator top, so the hold repair after the clock tree has to cover them. It does in `cgf_regen_link` (+3.5 ps, `make pnr-regen_link`). The reduced `cgf_rvt` that is laid out keeps its records in flops, so the record macro path has not been through layout.
 - The two load flags of the column step in `cgf_syn` drive 15,360 gates between them, so layout must buffer them.
 - The reduced build of `cgf_buf` keeps its full-size frame side (delay ring, pacing and RS corrections), and its received-parity compares are not valid at that size. The reduced `cgf_itr` test has a single info row, so row pass 1 has no hidden part at that size (the full `test-itr` runs it).
-- The `cgf_buf` synthesis row (ceea4bf) is from before the change to the RS record address decode and the slot rule.
 - Two paths across a unit meet their share of the port budgets with no margin after layout: `paddr` to `prdata` of `cgf_csr` by 1.5 ps of its 625 ps, and `rxa_info_index` to `mode_tag_rs` of `cgf_rxa_mode` by 2.4 ps of its 375 ps. The split of the paths across `cgf_txf`, `cgf_csr`, `cgf_rvt` and between the parts of `cgf_rxa` is a set of exceptions in `syn/cgf.sdc`, each with its reason, and the units on both sides of each were timed against it only as far as the tables say.
-- The reset check from X (`make gls-reset-<run>`) has passed on the netlists of the current RTL of `cgf_csr`, `cgf_bch`, `cgf_regen_link` (f705aea), `cgf_pm` (b0cad8e), `cgf_txf` (0470b6b with the G.709 taps) and `cgf_rxa` (36abc7e), and on no other. Icarus did not compile `cgf_syn` (62,744 port bits) or the terminal top (215,632 port bits) in two attempts each in earlier runs. The regenerator top, `cgf_rs`, `cgf_rvt`, `cgf_buf` and the parts of `cgf_itr` have not been run. `cgf_enc` and `cgf_itr_flip` have data outputs only. The inputs are held at 0, so an unknown that reaches a control output only with traffic is not found.
+- The reset check from X (`make gls-reset-<run>`) has passed on the netlists of the current RTL of `cgf_csr`, `cgf_bch`, `cgf_regen_link` (f705aea), `cgf_pm` (b0cad8e), `cgf_txf` (0470b6b with the G.709 taps), `cgf_rxa` (36abc7e), and the parts `cgf_buf_rs` and `cgf_buf_delay` of `cgf_buf` (e1cead7), and on no other. Icarus did not compile `cgf_syn` (62,744 port bits) or the terminal top (215,632 port bits) in two attempts each in earlier runs. The regenerator top, `cgf_rs`, `cgf_rvt`, the whole `cgf_buf` and the parts of `cgf_itr` have not been run. The data outputs of the two `cgf_buf` parts are unknown after release until words pass, as their valids allow (`scripts/gls_reset_ports.py` lists them). `cgf_enc` and `cgf_itr_flip` have data outputs only. The inputs are held at 0, so an unknown that reaches a control output only with traffic is not found.
 - The gate-level top tests (`make gls-top`, `make gls-regen`) were not run again on the netlists of this tree, so they cover the netlists of `cgf_csr`, `cgf_pm`, `cgf_rxa` and `cgf_regen_link` of earlier trees only (af7a27c and cd5a0f5), before the G.709 taps, the slot rule and the registered bypass request of `cgf_rxa`. The Verilator builds of `cgf_syn` (357,802 cells) and `cgf_bch` (327,695) were stopped when the shared machine ran short of memory, twice for `cgf_syn` and once for `cgf_bch`, and the other units have no netlist of the current RTL. The builds use flop models of our own (`dv/syn/gls_top_cells.v`), because Verilator 5.052 runs the platform's flop tables differently from Icarus, so a netlist with another flop type does not build. Verilator is 2-state, so these runs start from random values rather than X.
 - `make pnr` as a whole has not been run in one go: its layouts were run one by one, up to four side by side, and on this tree only the rows of the layout table were routed to the end (above).
