@@ -1577,6 +1577,10 @@ CI time
      - 8
      - 22.8
      - 151.8
+   * - 9139823, with the delay ring carrying each word's mode and bypass and the four top and regenerator tests of two blocks in a row without a slot, beside one layout run with four threads and ``make synth-buf`` on the other cores
+     - 6 (``taskset -c 2-7``)
+     - 16.7
+     - 78.3
 
 Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run passed. The run of e28eb3f shared the machine with layout runs that kept its load far above its own jobs, so its CPU time is not comparable with the other rows. The rows of ef8d16d, 6896519 and 3eae3f0 name trees of an earlier line of work that was merged into this one as a whole, so those commits are not in the history. The runs on 6 and 2 cores were made side by side on disjoint cores of one 8-core machine, so the 8-core figure was taken with 6. From run to run the CPU time spreads by about 10%. The last run was timed recipe by recipe, and the table below gives each target's CPU time. Targets run side by side, so the wall column is the sum of the wall times of a target's own recipes, which overlap with the other targets. The mutants run alone at the end.
 

@@ -125,7 +125,7 @@ The RS corrections of `cgf_buf` are kept by the delay ring position of the word 
 | Routed `cgf_regen_link` netlist in Icarus from X beside the RTL, with the macro model for its pace ring, random inputs over two pace delays and a reset | every output known from reset on and equal to the RTL | equal on the routed netlist of `make pnr-regen_link` of f705aea with the current SDC (14,649 cycles, 14,646 compares of 524 output bits), and earlier on the netlists of `make pnr-regen_link` and of `make synth-regen_link` of cd5a0f5 | `make gls-regen_link` |
 | One top-level test with a unit's netlist of `make synth-<unit>` in place of its RTL, the rest in RTL, from random flop state (Verilator) | the synthesized netlist passes one top-level test | `cgf_csr` and `cgf_rxa` pass `ber-threshold` (3 blocks at 3.76e-3), `cgf_pm` passes `pm-random`, and `cgf_regen_link` passes `conv-sf-sf` in the regenerator testbench, on the netlists of af7a27c and cd5a0f5. Not run again on this tree. The builds of `cgf_syn` and `cgf_bch` were stopped for memory on a shared machine | `make gls-top`, `make gls-regen` |
 | Synthesized netlists from X in Icarus, inputs at 0, resets held 5 cycles | every control output known on the 200 cycles after release | known in the netlists of the current RTL of `cgf_csr`, `cgf_bch` and `cgf_regen_link` (f705aea), `cgf_pm` (b0cad8e), `cgf_txf` (0470b6b with the G.709 taps), `cgf_rxa` (36abc7e), and the parts `cgf_buf_rs` (the netlist of the synthesis step of `make pnr-buf_rs`) and `cgf_buf_delay` (`make synth-buf_delay`) of `cgf_buf` (e1cead7). `cgf_syn` and the terminal top did not compile in two attempts each in earlier runs, and the rest were not run | `make gls-reset-<run>` |
-| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 70.8 CPU minutes and 12.4 minutes wall on 6 cores (`taskset -c 0-5`) on 27876b3, beside two layout runs on the other two cores, with 17 test targets (58 terminal and 25 regenerator top tests among them), coverage 1,699 of 1,701 lines and 1,067 of 1,068 branches, 8 formal targets and 30 of 30 mutants killed. Earlier, 72.0 CPU minutes and 12.6 minutes wall on 6 cores (`taskset -c 0-5`), 71.0 CPU minutes and 35.8 minutes wall on 2 cores (`taskset -c 6,7`), both on the tree of b2dea83, the two side by side and the 2-core run with the threshold runs on the other cores for its last 20 minutes. The same run spread by 10 to 30% with the machine's load in earlier measurements (test plan, "CI time") | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME and a cold compiler cache, package installs included | about 100 CPU minutes and 30 minutes wall on 8 cores, within 70 minutes on 2 cores | 78.3 CPU minutes and 16.7 minutes wall on 6 cores (`taskset -c 2-7`) on 9139823, beside a layout run with four threads and `make synth-buf`, with 17 test targets (60 terminal and 27 regenerator top tests among them), coverage 1,696 of 1,698 lines and 1,059 of 1,060 branches, 8 formal targets and 30 of 30 mutants killed. Earlier, 70.8 CPU minutes and 12.4 minutes wall on 6 cores (`taskset -c 0-5`) on 27876b3, beside two layout runs. Before that, 72.0 CPU minutes and 12.6 minutes wall on 6 cores (`taskset -c 0-5`), 71.0 CPU minutes and 35.8 minutes wall on 2 cores (`taskset -c 6,7`), both on the tree of b2dea83, the two side by side and the 2-core run with the threshold runs on the other cores for its last 20 minutes. The same run spread by 10 to 30% with the machine's load in earlier measurements (test plan, "CI time") | `.ci/run` |
 
 `make top-2000` and `make top-2000-above` have not been run since the G.709 taps and the slot rule. `make top-2000` was run on the RTL of b2dea83 in six parts of 334 and 330 seeded blocks side by side (`TOP_LONG_BASE` 0, 334, 668, 1002, 1336 and 1670), 71 CPU minutes and 11.8 minutes wall in all. Every part passed, and the info-bit flips of the six parts add up to 7,360,694 in the RTL and in the model, as in the earlier runs. `make top-2000-above` compares every block at 3.9e-3 with the model, failures included. It was run on the same RTL on all 2,000 blocks in eight parts of 250 side by side (8.8 minutes wall, 69 CPU minutes): every part passed, with every word, flag, residual and info-bit flip count equal to the model's, 49 blocks flagged with 8,998 residual bits in both, 7,632,185 info-bit flips in both, and a block latency of 1,337 on every block.
 
