@@ -1100,6 +1100,23 @@ that step. We stopped it there and gave the machine to the parts of ``cgf_rxa`` 
 ``cgf_syn`` instead. So ``make pnr-buf-small`` has no figures with today's SDC, and whether its hold repair after
 the clock tree now closes is still open.
 
+The two parts of ``cgf_buf`` that carry each word's mode and bypass were run on their own at
+full size on e1cead7. ``make pnr-buf_rs`` (52,671 cells and the 33 record macros) placed, built
+its clock tree and met timing after global routing at both corners: +216.3 ps setup at the slow
+corner, +20.0 ps hold and +35.1 ps removal (``rst_n``) at the fast one, after 34 hold buffers,
+70,268 instances in all. The detailed router then ran out of memory twice: at the 14 GB limit of
+``SYNTH_PNR_MEM_KB`` with four threads (13.7 GB peak, 8.5 minutes in), and with the limit
+raised to 20 GB and two threads, where it held 16.0 GB at 20% of its first pass and was
+stopped. The record read port on flops is therefore placed and globally routed but not
+routed. ``make pnr-buf_delay`` (5,433 cells and the 42 macros of the delay ring) stopped
+twice in the hold repair after the clock tree, out of hold buffers (RSZ-0060). With the stock
+clock tree the leaves of the macro clock pins came so late that hold into a macro write enable
+stood at -3,810 ps, and with the macro clock pins clustered in pairs within 60 um, as for the
+whole buffer (``syn/config.mk``), at -927 ps into a macro's write data. Its netlist of
+``make synth-buf_delay`` meets hold (+4.4 ps) and shows -1,009 ps setup only on the path from
+``buf_dly_wr_index`` to ``buf_dly_wr_base``, which crosses the part within the cycle and is
+timed here against the full budgets of a unit on both sides. Neither part is in ``make pnr``.
+
 Solver lane
 ~~~~~~~~~~~
 

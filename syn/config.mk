@@ -58,8 +58,11 @@ endif
 # buffer, and detailed placement moved the leaf and long-wire buffers that it had put in the
 # halos by up to 273 um. One delay macro then had its clock 3.7 ns after the edge at the slow
 # corner, against about 1.4 ns at the flops. Pairs of macros within 60 um keep the macro
-# leaves short. A clustering size of 1 crashed TritonCTS on this block.
-ifeq ($(CGF_TOP),cgf_buf)
+# leaves short. A clustering size of 1 crashed TritonCTS on this block. The delay ring alone
+# (42 macros) showed the same skew with the stock clustering, -3.8 ns of hold into a macro
+# write enable, and ran out of hold buffers. With this clustering it still ran out of them, at
+# -0.93 ns into a macro's write data (doc/implementation.rst, "Reduced buffer").
+ifneq ($(filter $(CGF_TOP),cgf_buf cgf_buf_delay),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
 	-macro_clustering_max_diameter 60
 endif

@@ -50,7 +50,7 @@ Release 1.0 is the terminal build `cgf_term_top` and the regenerator build `cgf_
 
 Since the release, main has the G.709 keystream in place of its reciprocal, a block slot given only 6,000 line words after its last grant with the received parity store sealed from a block's last parity word, port budgets that add up to the period with the unit reset timed from the clock, the bypass request registered at the aligner, two testbench checkers that no longer stop on legal input, and a delay ring whose every word carries its own receive mode and bypass, so that two blocks in a row without a slot each leave with their own. The tables below give the figures of this tree, each with the tree it was measured on, and the known issues say what was not run again.
 
-Its known issues are listed under "Known issues" below. None is known data corruption or a hang inside the operating envelope of the specification. The nearest is outside it: the RS parity of a frame row that a reset or a frame slip cuts short is not sent, because the row itself is cut short. The open items are layouts (`cgf_syn_par` and the reduced `cgf_buf` not routed; `cgf_regen_link`, `cgf_txf` and `cgf_pm` routed only with the earlier SDC; the large units only in parts), and gate-level runs of the units whose netlists do not fit the simulators here.
+Its known issues are listed under "Known issues" below. None is known data corruption or a hang inside the operating envelope of the specification. The nearest is outside it: the RS parity of a frame row that a reset or a frame slip cuts short is not sent, because the row itself is cut short. The open items are layouts (`cgf_syn_par`, the reduced `cgf_buf` and the full-size parts `cgf_buf_rs` and `cgf_buf_delay` not routed; `cgf_regen_link`, `cgf_txf` and `cgf_pm` routed only with the earlier SDC; the large units only in parts), and gate-level runs of the units whose netlists do not fit the simulators here.
 
 ## What works
 
@@ -177,6 +177,8 @@ Misses of this tree, each with the figures of its last full routed run, which us
 | One `cgf_bch` solver lane (`cgf_bch_solver`) | 19,775 | +1,845 ps | +25.5 ps | 0 | Not run. |
 | `cgf_pm` | 40,055 | +1,225 ps | +28.8 ps | 0 | Not run (11.3 GB in the router in its last run). |
 
+`cgf_buf`, whose delay ring and RS readout now carry the mode and bypass of every word, has no layout (see the known issues on `make pnr-buf-small`). Its two changed parts were run on their own at full size on e1cead7, and both miss. `make pnr-buf_rs` (52,671 cells, 33 record macros) met timing after global routing, +216 ps setup at the slow corner and +20.0 ps hold at the fast one, and its detailed router ran out of memory twice, at the 14 GB limit with four threads (13.7 GB peak) and at 20 GB with two threads (16.0 GB at a fifth of its first pass, stopped). `make pnr-buf_delay` (5,433 cells, the 42 macros of the delay ring) stopped twice in the hold repair after the clock tree, out of hold buffers, at -3,810 ps hold into a macro write enable with the stock clock tree and at -927 ps into a macro's write data with the macro clock pins clustered in pairs (`syn/config.mk`). `doc/implementation.rst` ("Reduced buffer") has the figures.
+
 The runs of this tree went up to four side by side with three threads each, beside synthesis and test builds, on a machine with 23 GB, and three routers were killed by the out-of-memory killer (that of `cgf_enc_row` was run again to the end), so the rest were stopped or not started. After global routing the figures are the estimates that the repair works on, not routed results. `make pnr` runs, one after the other, `pnr-csr`, `pnr-regen_link`, `pnr-rs_kes`, `pnr-rs_chien`, `pnr-rvt-small`, `pnr-itr-small`, `pnr-bch_solver`, `pnr-pm` and `pnr-txf`, then the parts `pnr-rxa_mode`, `pnr-rxa_fas`, `pnr-rxa_unpack`, `pnr-syn_cpar`, `pnr-syn_irow` and `pnr-enc_row` (1,249 to 38,901 cells), and fails at the end if any of them failed. It has not been run in one go on this tree. It does not lay out `cgf_syn_par` (43,165 cells: `make pnr-syn_par` stopped in the router at the 14 GB limit, 13.6 GB peak, on 4784fde), the reduced `cgf_buf` (`make pnr-buf-small` misses after its runs, see the known issues), `cgf_syn_rows` (172,467 cells), `cgf_syn_col` (114,889), `cgf_enc_col` (374,828), the own logic of `cgf_syn` and `cgf_enc` (not modules of their own), or the full-size `cgf_buf`, `cgf_itr`, `cgf_rvt`, `cgf_bch` and `cgf_rs`, because each is above the roughly 45,000 cells that the router gets through in 14 GB.
 
 ## Running
@@ -206,7 +208,7 @@ The test command is `make ci`, which runs `lint`, `test` with its coverage repor
 - The `cgf_csr` proof assumes that the address, direction, write data and strobes hold from the setup phase to the end of every transfer, reads included, so `formal-csr` does not cover a read whose `pwdata` moves. `test-csr` runs one such read, and `cgf_csr_chk` holds `pwdata` in writes only. No checker looks at `pprot`.
 - `cgf_itr` is timed only in three parts (`make synth-itr-own`, `make synth-itr_state`, `make synth-itr_flip`), because a flat `make synth-itr` was stopped by the out-of-memory killer (42 minutes, 4.2 GB) on a machine shared with other builds. A path that crosses from the scheduler into its state or flip module is therefore timed only against the port budgets at the module pins, and `cgf_itr_flip` and the own logic only with the earlier budgets. Its generic Yosys size is 1,139,722 cells (`make area-itr`).
 - The whole design is well above the 1.5 million cells of the plan: `cgf_itr` maps to about 1.43 million cells in its three parts, `cgf_buf` to 977,226 and `cgf_syn` to 357,802 (478,000 before the area rework), with `make synth-<unit>`. `cgf_buf` has gained logic and macros since its run before the rework, so its saving is known in generic cells only (`make area-buf`).
-- The record read port of `cgf_buf_rs` has not been through layout since it was moved onto flops. In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` of ceea4bf gave +970 ps worst setup before placement, on the record write side (it was +709 ps on the read enable path), and that of e1cead7 gives +1,015 ps flop to flop. On the ceea4bf netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, and a fourth (4784fde) stopped in detailed placement (DPL-0036, cells it could not legalize, after 52 minutes). The record read port on flops and the new port delays have therefore not been through layout, and `make pnr` leaves `pnr-buf-small` out.
+- The record read port of `cgf_buf_rs` has not been routed since it was moved onto flops: `make pnr-buf_rs` of e1cead7 met timing after global routing and ran out of memory in the detailed router twice (above). In the reduced layout (`make pnr-buf-small`, of the store before the records were keyed by ring position) the buffer tree of the read enable across the 33 record macros took about 1.0 ns, and the path from the RS frame row `buf_rs_frow_s4` through that enable missed setup by 208 ps at the slow corner before the clock tree. The fetch decision and the fresh mark lookup now end in flops, and the read enable and address of the macros come straight from flops one cycle later. `make synth-buf` of ceea4bf gave +970 ps worst setup before placement, on the record write side (it was +709 ps on the read enable path), and that of e1cead7 gives +1,015 ps flop to flop. On the ceea4bf netlist the decision path has +2,017 ps and the enable flop into the macros +1,926 ps, of which one unbuffered INVx1 into the 33 macro pins takes 1,072 ps. A third `make pnr-buf-small` (b209dc8, 74,539 instances, port delays from the unit's own tree) was stopped after 76 minutes in global placement on a machine at a load of 17 to 25, and a fourth (4784fde) stopped in detailed placement (DPL-0036, cells it could not legalize, after 52 minutes). The record read port on flops and the new port delays have therefore not been through layout, and `make pnr` leaves `pnr-buf-small` out.
 - `make pnr-buf-small` (72,306 cells and 83 macros, because the reduced build keeps its full-size delay ring) misses. In its second run, with the macro clock pins clustered in pairs (`syn/config.mk`) and the earlier SDC, setup came to +1.6 ps after repair and hold stopped at -952 ps after 25,986 buffers, on the port `rs_rec_ent_value[534]` into the write data of a record macro, because the block's own clock tree (about 1.0 ns at the fast corner) was far above the 200 ps that the earlier SDC took for the launching tree. `syn/cgf.sdc` now measures the port delays from the clock at one of the unit's own flops; the two runs with it did not get past placement (above). `make pnr-rxa` (56,868 cells) ran out of its 14 GB in the router twice, so `cgf_rxa` is laid out in parts, all three routed with timing met. `make pnr-syn_par` (43,165 cells) stopped in the router at the 14 GB limit (13.6 GB peak, 4784fde), so the parity stream of `cgf_syn` has no layout. `cgf_syn_rows` (172,467), `cgf_syn_col` (114,889) and `cgf_enc_col` (374,828) do not fit. The `cgf_bch` solver lane needed its own larger core (30% utilization, placement density 0.4) to get through the router. `make synth` and `make synth-regen` time only the glue of the tops, with their units as black boxes. The whole flat design (about 4.5 million cells) is not synthesized on these machines.
 - The hold margin of 20 ps is set from one unit. In `cgf_regen_link` the extracted routes took about 16 ps off the repaired hold of the pace ring write data, which leaves +3.5 ps with the current SDC (+6.2 ps with the earlier one). A unit whose routes move hold further can still miss it.
 - Before placement a port straight into a macro pin has -25.0 ps of hold against the 25 ps minimum input delay (`txf_par_index` into the parity ring read address of `cgf_enc`, `itr_pre_group` into a record macro address of `cgf_rvt`, `core_rx_valid` into the pace ring write data of `cgf_regen_link`, `rxa_first` into the pace ring write data of `cgf_buf`), and -6.9 ps through one buffer in the regenerator top, so the hold repair after the clock tree has to cover them. It does in `cgf_regen_link` (+3.5 ps, `make pnr-regen_link`). The reduced `cgf_rvt` that is laid out keeps its records in flops, so the record macro path has not been through layout.
