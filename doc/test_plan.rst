@@ -1582,7 +1582,7 @@ CI time
      - 16.7
      - 78.3
 
-Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run passed. The run of e28eb3f shared the machine with layout runs that kept its load far above its own jobs, so its CPU time is not comparable with the other rows. The rows of ef8d16d, 6896519 and 3eae3f0 name trees of an earlier line of work that was merged into this one as a whole, so those commits are not in the history. The runs on 6 and 2 cores were made side by side on disjoint cores of one 8-core machine, so the 8-core figure was taken with 6. From run to run the CPU time spreads by about 10%. The last run was timed recipe by recipe, and the table below gives each target's CPU time. Targets run side by side, so the wall column is the sum of the wall times of a target's own recipes, which overlap with the other targets. The mutants run alone at the end.
+Each row is one ``.ci/run`` on a clean clone with an empty HOME, and every run passed. The run of e28eb3f shared the machine with layout runs that kept its load far above its own jobs, so its CPU time is not comparable with the other rows. The rows of ef8d16d, 6896519 and 3eae3f0 name trees of an earlier line of work that was merged into this one as a whole, so those commits are not in the history. The runs on 6 and 2 cores were made side by side on disjoint cores of one 8-core machine, so the 8-core figure was taken with 6. From run to run the CPU time spreads by about 10%. The run of e28eb3f was timed recipe by recipe, and the table below gives each target's CPU time. Targets run side by side, so the wall column is the sum of the wall times of a target's own recipes, which overlap with the other targets. The mutants run alone at the end.
 
 .. list-table::
    :header-rows: 1
