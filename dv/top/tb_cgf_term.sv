@@ -1497,6 +1497,9 @@ module tb_cgf_term;
       line_block_words[e.block] = 0;
       line_block_flagged[e.block] = 0;
       line_block_bad[e.block] = 0;
+      line_block_bad_unflagged[e.block] = 0;
+      line_block_fixed[e.block] = 0;
+      line_block_fixed_equal[e.block] = 0;
     end
     line_block_words[e.block]++;
     if (m_axis_tuser[1]) begin
@@ -1504,17 +1507,12 @@ module tb_cgf_term;
       line_flagged++;
     end
     if (e.fixed > 0) begin
-      if (line_block_fixed.exists(e.block)) line_block_fixed[e.block]++;
-      else line_block_fixed[e.block] = 1;
-      if (!line_block_fixed_equal.exists(e.block)) line_block_fixed_equal[e.block] = 0;
+      line_block_fixed[e.block]++;
       if (m_axis_tdata == e.data) line_block_fixed_equal[e.block]++;
     end
     if (m_axis_tuser[0] != e.flags[0] || m_axis_tdata != e.data || m_axis_tuser[1] != e.flags[1]) begin
       line_block_bad[e.block]++;
-      if (!m_axis_tuser[1]) begin
-        if (line_block_bad_unflagged.exists(e.block)) line_block_bad_unflagged[e.block]++;
-        else line_block_bad_unflagged[e.block] = 1;
-      end
+      if (!m_axis_tuser[1]) line_block_bad_unflagged[e.block]++;
       fail($sformatf(
            "info word %0d of model block %0d: frame start %0b flag %0b (model %0b %0b), %0d bits differ from the model",
            e.index, e.block, m_axis_tuser[0], m_axis_tuser[1], e.flags[0], e.flags[1],
