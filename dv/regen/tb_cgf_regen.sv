@@ -703,11 +703,16 @@ module tb_cgf_regen;
     end
   endtask
 
+  // FEC_CTRL with the transmit request fields and the bypass level the test holds
+  function automatic logic [31:0] fec_ctrl_value();
+    return {15'd0, bypass_level, 2'd0, 6'(tx_commit_lead), 7'd0, 1'(tx_commit_mode)};
+  endfunction
+
   // Commits, resets and the reads that go with them
   task automatic control();
     if (tx_commit_block >= 0 && commit_tag < 0 && epoch == 0 &&
         tx_words == longint'(tx_commit_block) * CGF_BLK_WORDS + COMMIT_WORD) begin
-      void'(apb_push(1'b1, REG_FEC_CTRL, {18'd0, 6'(tx_commit_lead), 7'd0, 1'(tx_commit_mode)}));
+      void'(apb_push(1'b1, REG_FEC_CTRL, fec_ctrl_value()));
       commit_tag = apb_push(1'b1, REG_FEC_CMD, 32'h1);
       // With fec_follow high the commit must change nothing, which the model gives by refusing it
       if (cgf_regen_dpi_request(
@@ -721,8 +726,7 @@ module tb_cgf_regen;
     if (bypass_on >= 0 && epoch == 0 && bypass_step < 2 &&
         rx_words == (bypass_step == 0 ? bypass_on : bypass_off)) begin
       bypass_level = bypass_step == 0;
-      void'(apb_push(1'b1, REG_FEC_CTRL, {15'd0, bypass_level, 2'd0, 6'(tx_commit_lead), 7'd0,
-                                          1'(tx_commit_mode)}));
+      void'(apb_push(1'b1, REG_FEC_CTRL, fec_ctrl_value()));
       cgf_regen_dpi_bypass(model, int'(bypass_level));
       bypass_step++;
     end
